@@ -1,0 +1,44 @@
+# Zagarolo-AMU build and check targets.
+
+SHELL        := /bin/bash
+BUILD        ?= build
+PLATFORM_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+TOP          := zam_top
+RTL_FILES    := $(shell sed -e 's/\#.*//' rtl/zam.f 2>/dev/null)
+MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
+UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh))
+export TMPDIR := /tmp
+
+.PHONY: all ci lint elab test model clean
+
+all: ci
+
+ci: lint elab test
+
+# LINT
+# The macro models stand in for the ASAP7 register files, which have no
+# simulation view of their own.
+lint:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) -f rtl/zam.f $(MACRO_MODELS)
+	slang --top $(TOP) -f rtl/zam.f $(MACRO_MODELS) -Wextra -Werror
+	@echo "lint: clean"
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	test -n "$(FLOW_HOME)" -a -f "$(PLATFORM_LIB)/fakeregfile_128x64.lib"
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: clean"
+
+# TESTS
+test:
+	@mkdir -p $(BUILD)/test
+	@bash dv/run_all.sh $(BUILD)/test $(UNIT_TESTS)
+
+# PROTOCOL MODEL, OUTSIDE CI
+model:
+	bash dv/protocol/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)

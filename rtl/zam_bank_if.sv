@@ -1,0 +1,46 @@
+// Fill writes and line readouts on the bank ports the RMW pipeline leaves free.
+interface zam_bank_if
+  import zam_pkg::*;
+();
+  // fill words, one per bank, accepted when the write port is free
+  logic [ZAM_WORDS-1:0]                  fill_valid;
+  zam_slot_t [ZAM_WORDS-1:0]             fill_slot;
+  logic [ZAM_WORDS-1:0][ZAM_WORD_W-1:0]  fill_data;
+  logic [ZAM_WORDS-1:0]                  fill_ready;
+
+  // readout words, one per bank, accepted when the read port is free
+  logic [ZAM_WORDS-1:0]                  read_valid;
+  zam_slot_t [ZAM_WORDS-1:0]             read_slot;
+  logic [ZAM_WORDS-1:0]                  read_ready;
+
+  // corrected readout data, two cycles after the accepted read
+  logic [ZAM_WORDS-1:0]                  data_valid;
+  zam_slot_t [ZAM_WORDS-1:0]             data_slot;
+  logic [ZAM_WORDS-1:0][ZAM_WORD_W-1:0]  data;
+
+  modport engine(
+      output fill_valid,
+      output fill_slot,
+      output fill_data,
+      input fill_ready,
+      output read_valid,
+      output read_slot,
+      input read_ready,
+      input data_valid,
+      input data_slot,
+      input data
+  );
+
+  modport line_buffer(
+      input fill_valid,
+      input fill_slot,
+      input fill_data,
+      output fill_ready,
+      input read_valid,
+      input read_slot,
+      output read_ready,
+      output data_valid,
+      output data_slot,
+      output data
+  );
+endinterface
