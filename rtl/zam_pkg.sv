@@ -344,6 +344,8 @@ package zam_pkg;
   } zam_ctrl_t;
 
   // HELPERS
+  // The set and tag helpers each read one part of the address by design.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ZAM_SET_W-1:0] zam_set_of(zam_line_addr_t line_addr);
     return line_addr[ZAM_SET_W-1:0];
   endfunction
@@ -351,6 +353,7 @@ package zam_pkg;
   function automatic zam_tag_t zam_tag_of(zam_line_addr_t line_addr);
     return line_addr[ZAM_LINE_ADDR_W-1:ZAM_SET_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Byte mask of an operand of the given size, right-aligned.
   function automatic logic [15:0] zam_size_bytes(zam_size_e size);
