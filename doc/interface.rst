@@ -191,7 +191,7 @@ A request is illegal, and gets status ILLEGAL with zero data, when any of these 
 
 * the opcode is reserved;
 * AtomicStore or AtomicLoad has a reserved function;
-* the size is above 3, except 4 for AtomicCompare;
+* the size is above 3, except 4 for AtomicCompare (barrier arrivals excepted);
 * FADD, FMIN or FMAX has a size other than the one of its format;
 * the address is not a multiple of the size (barrier arrivals excepted).
 
@@ -299,7 +299,7 @@ Wait on address
 
 A WAIT reads the word at its address and compares it with the expected value. If they are equal and one of the 128 watch entries is free, the watch is armed and the response is OK. Otherwise the response is NOT_ARMED, and a full table is counted in ``CNT_WATCH_FULL``. Both responses carry the current value. A WAIT never changes memory.
 
-An armed watch waits for one event on its 64-byte line and then frees its entry. Each armed watch produces exactly one wake event:
+An armed watch waits for one event on its 64-byte line. Its entry is freed when its wake event is accepted on the event channel, so an entry is in use from the WAIT's pass until that handshake. Each armed watch produces exactly one wake event:
 
 * reason WRITE, for the first operation after the WAIT on the same line that stores, that is, every operation except WAIT, an AtomicCompare whose compare failed, and any operation with an error status;
 * reason RECALL, when the home node recalls the line first;
@@ -321,7 +321,7 @@ An arrival for the next generation can therefore be counted before the release o
 
 Each completion produces exactly one release event, carrying the completed generation. When both generations of a barrier are pending, the older goes first. A release event is offered within 8 cycles of the acceptance of the completing arrival, provided ``evt_ready_i`` is high, and never before that acceptance. Barrier errors are counted and logged but do not raise the uncorrectable error log.
 
-Writing the ``BARRIER_CLEAR`` register returns a barrier to its reset state (generation 0, count zero, no target) and drops its pending releases. An arrival accepted in the same cycle as the clear is handled after it.
+Writing the ``BARRIER_CLEAR`` register returns a barrier to its reset state (generation 0, count zero, no target) and drops its pending releases that are not yet offered on the event channel. A release already offered still completes. Software clears a barrier only while no arrival for it is in flight, and the outcome of an arrival racing the clear is either of the two orders.
 
 Line port
 =========
@@ -609,7 +609,7 @@ The APB4 slave has zero wait states (``pready_o`` is high whenever the unit is o
 
 Performance counters wrap at 2\ :sup:`32`.
 
-ECC injection flips bit ``BIT`` (and, with ``DOUBLE``, also bit ``BIT`` + 1 modulo 72) of the 72-bit code word in the next bank write of the read-modify-write pipeline, that is, the word stored by the next operation that reaches the write stage. Bits 63:0 are data and 71:64 check bits. ``ARM`` reads as 1 until that write has happened. The next read of the word then sees a single-bit error (corrected) or a double-bit error.
+ECC injection flips bit ``BIT`` (and, with ``DOUBLE``, also bit ``BIT`` + 1 modulo 72) of the 72-bit code word in the next bank write of the read-modify-write pipeline. Every pass writes its word back at the write stage, whatever its operation and status, so the flip lands in the word of the next pass to reach that stage (for a merged group, the group's word after the whole group). Fills and readouts never carry it. Tests arm the injection while the unit is idle, so the carrier is known. Bits 63:0 are data and 71:64 check bits. ``ARM`` reads as 1 until that write has happened. The next read of the word then sees a single-bit error (corrected) or a double-bit error.
 
 Targets and how they are measured
 =================================

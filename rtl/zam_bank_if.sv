@@ -17,6 +17,7 @@ interface zam_bank_if
   logic [ZAM_WORDS-1:0]                  data_valid;
   zam_slot_t [ZAM_WORDS-1:0]             data_slot;
   logic [ZAM_WORDS-1:0][ZAM_WORD_W-1:0]  data;
+  logic [ZAM_WORDS-1:0]                  data_poison;  // uncorrectable error in the word
 
   modport engine(
       output fill_valid,
@@ -28,7 +29,8 @@ interface zam_bank_if
       input read_ready,
       input data_valid,
       input data_slot,
-      input data
+      input data,
+      input data_poison
   );
 
   modport line_buffer(
@@ -41,6 +43,7 @@ interface zam_bank_if
       output read_ready,
       output data_valid,
       output data_slot,
-      output data
+      output data,
+      output data_poison
   );
 endinterface
