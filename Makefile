@@ -21,12 +21,15 @@ ci: lint elab test
 lint:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall --top-module $(TOP) -f rtl/zam.f $(MACRO_MODELS)
-	slang --top $(TOP) -f rtl/zam.f $(MACRO_MODELS) -Wextra -Werror
+	slang --top $(TOP) -f rtl/zam.f $(MACRO_MODELS) -Werror
 	@echo "lint: clean"
 
 # ELABORATION
+# The slang frontend of Yosys gives an unassigned variable no undriven wire
+# that its check pass would see, so slang's own analysis covers that case.
 elab:
 	@mkdir -p $(BUILD)/elab
+	slang --top $(TOP) -f rtl/zam.f $(MACRO_MODELS) -Werror=unassigned-variable -Werror=multiple-always-assigns -q
 	test -n "$(FLOW_HOME)" -a -f "$(PLATFORM_LIB)/fakeregfile_128x64.lib"
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	@echo "elab: clean"

@@ -1,6 +1,9 @@
 // Shared widths, encodings and transfer formats of the atomics unit.
 package zam_pkg;
 
+  // Some constants document the format for checkers and testbenches only.
+  /* verilator lint_off UNUSEDPARAM */
+
   // PORT WIDTHS
   localparam int unsigned ZAM_TXN_W = 12;
   localparam int unsigned ZAM_SRC_W = 10;
@@ -181,7 +184,9 @@ package zam_pkg;
   // DECODED CHAIN REQUEST, INGRESS TO TRACKER
   // Operand and compare value are right-aligned as on the request port. For a
   // WAIT the expected value is in compare and the operand carries the
-  // requester and transaction IDs for the wake event.
+  // requester and transaction IDs for the wake event. For class LOGIC the
+  // operand carries the mask in bits 63:0 and the toggle in bits 127:64
+  // (CLR v is not v and 0, SET v is not v and v, EOR v is all ones and v).
   typedef struct packed {
     zam_entry_t            entry;
     zam_line_addr_t        line_addr;
@@ -365,5 +370,7 @@ package zam_pkg;
       default:    return 16'hffff;
     endcase
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,297 @@
+// Append, issue and slot-state rules of the request tracker.
+module zam_tracker_chk
+  import zam_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APPEND
+    input logic                       chain_valid_i,
+    input logic                       chain_ready_i,
+    input zam_entry_t                 chain_entry_i,
+    input logic                       lookup_hit_i,
+    input logic                       victim_req_i,
+    input logic                       victim_grant_i,
+    input logic                       alloc_valid_i,
+    input zam_slot_t                  alloc_slot_i,
+    input logic       [ZAM_SLOTS-1:0] slot_busy_i,
+    input logic                       append_valid_i,
+    input logic                       merge_i,
+    input zam_entry_t                 merge_group_i,
+
+    // ISSUE
+    input logic                              issue_valid_i,
+    input zam_slot_t                         issue_slot_i,
+    input zam_entry_t                        issue_group_i,
+    input logic                              issue_fp_i,
+    input logic            [  ZAM_SLOTS-1:0] chain_nonempty_i,
+    input logic            [  ZAM_SLOTS-1:0] slot_ready_i,
+    input logic                              close_valid_i,
+    input zam_entry_t                        close_group_i,
+    input logic            [ZAM_ENTRIES-1:0] group_busy_i,
+    input zam_slot_state_e [  ZAM_SLOTS-1:0] slot_state_i,
+    input logic                              bubble_i,
+    input logic                              pass_valid_i,
+    input zam_pass_t                         pass_i,
+    input logic                              retire_valid_i,
+    input zam_slot_t                         retire_slot_i,
+
+    // RESIDENCY AND RECALL
+    input logic                           held_valid_i,
+    input zam_slot_t                      held_slot_i,
+    input logic                           drain_valid_i,
+    input zam_slot_t                      drain_slot_i,
+    input logic                           release_valid_i,
+    input zam_slot_t                      release_slot_i,
+    input logic                           release_refill_i,
+    input logic           [ZAM_SLOTS-1:0] recall_block_i,
+    input logic           [ZAM_SLOTS-1:0] inflight_zero_i,
+    input logic           [ZAM_SLOTS-1:0] first_pass_owed_i,
+    input logic                           refill_read_i,
+    input logic                           refill_valid_i,
+    input logic                           refill_ready_i,
+    input zam_slot_t                      refill_slot_i,
+    input zam_line_addr_t                 refill_line_addr_i,
+
+    // ENTRY RELEASE
+    input logic       free_valid_i,
+    input zam_entry_t free_entry_i
+);
+
+  localparam int unsigned INFLIGHT_LIMIT = 8;
+
+  // SHADOW STATE
+  // Entries are live from append to free and passed once their group issues.
+  logic [ZAM_ENTRIES-1:0]      live_q;
+  logic [ZAM_ENTRIES-1:0]      passed_q;
+  logic [  ZAM_SLOTS-1:0][3:0] inflight_q;
+  logic [  ZAM_SLOTS-1:0][1:0] since_fp_q;  // saturating cycles since an FP issue
+  logic [ZAM_ENTRIES-1:0]      pass_members;
+  logic                        accept;
+
+  assign accept = chain_valid_i && chain_ready_i;
+
+  always_comb begin
+    pass_members = '0;
+    if (pass_valid_i) begin
+      pass_members[pass_i.head] = 1'b1;
+      for (int index = 0; index < ZAM_MAX_MEMBERS - 1; index++) begin
+        if (index < int'(pass_i.members.count_minus_one)) begin
+          pass_members[pass_i.members.others[index]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q     <= '0;
+      passed_q   <= '0;
+      inflight_q <= '0;
+      since_fp_q <= '1;
+    end else begin
+      for (int entry = 0; entry < ZAM_ENTRIES; entry++) begin
+        if (accept && (chain_entry_i == ZAM_ENTRY_W'(entry))) begin
+          live_q[entry]   <= 1'b1;
+          passed_q[entry] <= 1'b0;
+        end else if (free_valid_i && (free_entry_i == ZAM_ENTRY_W'(entry))) begin
+          live_q[entry] <= 1'b0;
+        end else if (pass_members[entry]) begin
+          passed_q[entry] <= 1'b1;
+        end
+      end
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        logic issue_here;
+        issue_here = issue_valid_i && (issue_slot_i == ZAM_SLOT_W'(slot));
+        inflight_q[slot] <= inflight_q[slot] + 4'(issue_here) -
+            4'(retire_valid_i && (retire_slot_i == ZAM_SLOT_W'(slot)));
+        if (issue_here && issue_fp_i) begin
+          since_fp_q[slot] <= '0;
+        end else if (since_fp_q[slot] != '1) begin
+          since_fp_q[slot] <= since_fp_q[slot] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // APPEND
+  a_ready_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> lookup_hit_i || victim_grant_i);
+
+  a_victim_on_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_req_i == (chain_valid_i && !lookup_hit_i));
+
+  a_alloc_on_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i == (victim_req_i && victim_grant_i));
+
+  a_alloc_idle_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> !slot_busy_i[alloc_slot_i]);
+
+  a_hold_without_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_valid_i && !lookup_hit_i && !victim_grant_i |-> !chain_ready_i);
+
+  a_append_on_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) append_valid_i == accept);
+
+  a_append_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !live_q[chain_entry_i]);
+
+  a_free_after_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_i |-> live_q[free_entry_i] && passed_q[free_entry_i]);
+
+  // ISSUE
+  a_issue_from_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> slot_ready_i[issue_slot_i]);
+
+  a_issue_valid_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i |-> (slot_state_i[issue_slot_i] == ZAM_SLOT_VALID) && chain_nonempty_i[issue_slot_i]);
+
+  a_issue_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> !group_busy_i[issue_group_i]);
+
+  a_issue_no_bubble :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> !bubble_i);
+
+  a_bubble_hole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bubble_i |=> !pass_valid_i);
+
+  a_issue_recall_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i |-> !recall_block_i[issue_slot_i] || first_pass_owed_i[issue_slot_i]);
+
+  a_issue_fp_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i |-> int'(since_fp_q[issue_slot_i]) >= ZAM_FP_ISSUE_GAP - 1);
+
+  a_issue_owed_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i && ((slot_ready_i & first_pass_owed_i) != '0) |->
+      first_pass_owed_i[issue_slot_i]);
+
+  a_issue_work_conserving :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (slot_ready_i != '0) && !bubble_i && !refill_read_i |-> issue_valid_i);
+
+  a_close_on_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_valid_i == issue_valid_i);
+
+  a_close_issued_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i |-> close_group_i == issue_group_i);
+
+  a_no_merge_into_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_i && close_valid_i |-> merge_group_i != close_group_i);
+
+  a_pass_after_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |=> pass_valid_i);
+
+  a_pass_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_i |-> !$isunknown(pass_i));
+
+  a_pass_members_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_valid_i |-> (pass_members & ~(live_q & ~passed_q)) == '0);
+
+  // SLOT STATE
+  a_retire_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_valid_i |-> !inflight_zero_i[retire_slot_i]);
+
+  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot
+    a_inflight_tracks :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        inflight_zero_i[slot] == (inflight_q[slot] == '0));
+
+    a_inflight_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(inflight_q[slot]) < INFLIGHT_LIMIT);
+
+    a_busy_definition :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_busy_i[slot] == (chain_nonempty_i[slot] || !inflight_zero_i[slot] ||
+                              first_pass_owed_i[slot]));
+  end
+
+  a_held_with_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_valid_i |-> chain_nonempty_i[held_slot_i]);
+
+  a_drain_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_valid_i |-> inflight_zero_i[drain_slot_i] && !first_pass_owed_i[drain_slot_i]);
+
+  a_release_refill_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i |-> release_refill_i == chain_nonempty_i[release_slot_i]);
+
+  // REFILL REQUEST
+  zam_handshake_chk #(
+      .WIDTH(ZAM_SLOT_W + ZAM_LINE_ADDR_W)
+  ) u_refill_handshake (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(refill_valid_i),
+      .ready_i(refill_ready_i),
+      .data_i ({refill_slot_i, refill_line_addr_i})
+  );
+
+  // QUIET IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk_i)
+      !rst_ni |-> !chain_ready_i && !victim_req_i && !alloc_valid_i && !append_valid_i &&
+      !issue_valid_i && !pass_valid_i && !refill_valid_i);
+
+endmodule
+
+bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .chain_valid_i     (chain.valid),
+    .chain_ready_i     (chain.ready),
+    .chain_entry_i     (chain.req.entry),
+    .lookup_hit_i      (dir.lookup_hit),
+    .victim_req_i      (victim.req_valid),
+    .victim_grant_i    (victim.grant),
+    .alloc_valid_i     (dir.alloc_valid),
+    .alloc_slot_i      (dir.alloc_slot),
+    .slot_busy_i       (victim.slot_busy),
+    .append_valid_i    (merge.append_valid),
+    .merge_i           (merge.merge),
+    .merge_group_i     (merge.merge_group),
+    .issue_valid_i     (issue_valid),
+    .issue_slot_i      (issue_slot),
+    .issue_group_i     (look_group),
+    .issue_fp_i        (look_fp),
+    .chain_nonempty_i  (chain_valid),
+    .slot_ready_i      (u_issue.ready),
+    .close_valid_i     (merge.close_valid),
+    .close_group_i     (merge.close_group),
+    .group_busy_i      (merge.group_busy),
+    .slot_state_i      (dir.state),
+    .bubble_i          (pass.bubble),
+    .pass_valid_i      (pass.valid),
+    .pass_i            (pass.pass),
+    .retire_valid_i    (pass.retire_valid),
+    .retire_slot_i     (pass.retire_slot),
+    .held_valid_i      (residency.held_valid),
+    .held_slot_i       (residency.held_slot),
+    .drain_valid_i     (residency.drain_valid),
+    .drain_slot_i      (residency.drain_slot),
+    .release_valid_i   (residency.release_valid),
+    .release_slot_i    (residency.release_slot),
+    .release_refill_i  (residency.release_refill),
+    .recall_block_i    (recall_block_i),
+    .inflight_zero_i   (inflight_zero_o),
+    .first_pass_owed_i (first_pass_owed_o),
+    .refill_read_i     (refill_read),
+    .refill_valid_i    (refill_req_valid_o),
+    .refill_ready_i    (refill_req_ready_i),
+    .refill_slot_i     (refill_req_slot_o),
+    .refill_line_addr_i(refill_req_line_addr_o),
+    .free_valid_i      (free.valid),
+    .free_entry_i      (free.entry)
+);

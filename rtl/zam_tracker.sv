@@ -1,0 +1,246 @@
+// Request tracker that links ops into per-line chains and issues one group per cycle.
+module zam_tracker
+  import zam_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+          zam_chain_if.sink     chain,
+          zam_dir_if.tracker    dir,
+          zam_victim_if.tracker victim,
+          zam_merge_if.tracker  merge,
+          zam_pass_if.tracker   pass,
+          zam_residency_if.sink residency,
+          zam_free_if.sink      free,
+
+    // RECALL
+    input  logic [ZAM_SLOTS-1:0] recall_block_i,
+    output logic [ZAM_SLOTS-1:0] inflight_zero_o,
+    output logic [ZAM_SLOTS-1:0] first_pass_owed_o,
+
+    // REFILL OF A RECALLED CHAIN
+    output logic           refill_req_valid_o,
+    output zam_slot_t      refill_req_slot_o,
+    output zam_line_addr_t refill_req_line_addr_o,
+    input  logic           refill_req_ready_i,
+
+    // PERFORMANCE EVENTS
+    output logic perf_ops_o,
+    output logic perf_passes_o,
+    output logic perf_merged_o,
+    output logic perf_set_full_hold_o
+);
+
+  // ENTRY RAM ROW
+  // The combined operand lives in the combiner, so a row keeps only what the
+  // pass and a refill need from the group head.
+  typedef struct packed {
+    zam_line_addr_t            line_addr;
+    logic [ZAM_WORD_IDX_W-1:0] word;
+    logic [ZAM_BYTE_IDX_W-1:0] byte_offset;
+    zam_size_e                 size;
+    zam_class_e                op_class;
+    zam_fp_op_e                fp_op;
+    zam_fp_fmt_e               fp_fmt;
+    zam_value_t                compare;
+  } entry_row_t;
+
+  localparam int unsigned ROW_W = $bits(entry_row_t);
+
+  function automatic zam_value_t size_mask(zam_size_e size);
+    logic [15:0] bytes;
+    zam_value_t mask;
+    bytes = zam_size_bytes(size);
+    for (int index = 0; index < 16; index++) begin
+      mask[8*index+:8] = {8{bytes[index]}};
+    end
+    return mask;
+  endfunction
+
+  logic         [ZAM_SLOTS-1:0] chain_valid;
+  zam_entry_t   [ZAM_SLOTS-1:0] chain_head;
+  zam_slot_t                    look_slot;
+  zam_entry_t                   look_group;
+  zam_members_t                 look_members;
+  logic                         look_fp;
+  logic                         issue_valid;
+  zam_slot_t                    issue_slot;
+  logic                         refill_read;
+  zam_slot_t                    refill_slot;
+  entry_row_t                   write_row;
+  entry_row_t                   read_row;
+
+  // APPEND STAGE
+  // A hit on a slot that its recall releases in this cycle without a refill
+  // waits one cycle, so the op finds the line gone and takes a new slot.
+  logic                         hit;
+  logic                         release_clash;
+  logic                         slot_found;
+  logic                         accept;
+  zam_slot_t                    append_slot;
+
+  assign dir.lookup_line_addr = chain.req.line_addr;
+  assign hit = dir.lookup_hit;
+  assign release_clash = residency.release_valid && !residency.release_refill &&
+      (residency.release_slot == dir.lookup_slot);
+
+  assign victim.req_valid = rst_ni && chain.valid && !hit;
+  assign victim.req_line_addr = chain.req.line_addr;
+
+  assign slot_found = hit ? !release_clash : victim.grant;
+  assign chain.ready = rst_ni && slot_found;
+  assign accept = chain.valid && chain.ready;
+  assign append_slot = hit ? dir.lookup_slot : victim.slot;
+
+  assign dir.alloc_valid = victim.req_valid && victim.grant;
+  assign dir.alloc_slot = victim.slot;
+  assign dir.alloc_line_addr = chain.req.line_addr;
+
+  // MERGE DECISION
+  assign merge.append_valid = accept;
+  assign merge.append_req = chain.req;
+  assign merge.append_slot = append_slot;
+  assign merge.append_first = !chain_valid[append_slot];
+
+  // CHAINS
+  zam_tracker_chain u_chain (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_valid_i  (accept && !merge.merge),
+      .push_slot_i   (append_slot),
+      .push_entry_i  (chain.req.entry),
+      .push_fp_i     (chain.req.op_class == ZAM_CL_FP),
+      .join_valid_i  (merge.merge),
+      .join_group_i  (merge.merge_group),
+      .join_entry_i  (chain.req.entry),
+      .join_index_i  (merge.merge_index),
+      .look_slot_i   (look_slot),
+      .pop_valid_i   (issue_valid),
+      .look_group_o  (look_group),
+      .look_members_o(look_members),
+      .look_fp_o     (look_fp),
+      .chain_valid_o (chain_valid),
+      .chain_head_o  (chain_head)
+  );
+
+  // ISSUE
+  zam_tracker_issue u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .chain_valid_i    (chain_valid),
+      .chain_head_i     (chain_head),
+      .group_busy_i     (merge.group_busy),
+      .head_fp_i        (look_fp),
+      .slot_state_i     (dir.state),
+      .recall_block_i   (recall_block_i),
+      .bubble_i         (pass.bubble),
+      .hold_i           (refill_read),
+      .held_valid_i     (residency.held_valid),
+      .held_slot_i      (residency.held_slot),
+      .retire_valid_i   (pass.retire_valid),
+      .retire_slot_i    (pass.retire_slot),
+      .issue_valid_o    (issue_valid),
+      .issue_slot_o     (issue_slot),
+      .slot_busy_o      (victim.slot_busy),
+      .inflight_zero_o  (inflight_zero_o),
+      .first_pass_owed_o(first_pass_owed_o)
+  );
+
+  assign look_slot = refill_read ? refill_slot : issue_slot;
+
+  assign merge.close_valid = issue_valid;
+  assign merge.close_group = look_group;
+  assign merge.read_valid = issue_valid;
+  assign merge.read_group = look_group;
+
+  // ENTRY RAM
+  always_comb begin
+    write_row.line_addr   = chain.req.line_addr;
+    write_row.word        = chain.req.word;
+    write_row.byte_offset = chain.req.byte_offset;
+    write_row.size        = chain.req.size;
+    write_row.op_class    = chain.req.op_class;
+    write_row.fp_op       = chain.req.fp_op;
+    write_row.fp_fmt      = chain.req.fp_fmt;
+    write_row.compare     = chain.req.compare & size_mask(chain.req.size);
+  end
+
+  zam_rf_1r1w #(
+      .DEPTH(ZAM_ENTRIES),
+      .WIDTH(ROW_W)
+  ) u_entry_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (issue_valid || refill_read),
+      .rd_addr_i(look_group),
+      .rd_data_o(read_row),
+      .wr_en_i  (accept),
+      .wr_addr_i(chain.req.entry),
+      .wr_data_i(write_row),
+      .wr_mask_i('1)
+  );
+
+  // PASS STAGE
+  logic         pass_valid_q;
+  zam_entry_t   pass_head_q;
+  zam_slot_t    pass_slot_q;
+  zam_members_t pass_members_q;
+  zam_pass_t    pass_out;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pass_valid_q <= 1'b0;
+    end else begin
+      pass_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      pass_head_q    <= look_group;
+      pass_slot_q    <= issue_slot;
+      pass_members_q <= look_members;
+    end
+  end
+
+  always_comb begin
+    pass_out.head        = pass_head_q;
+    pass_out.members     = pass_members_q;
+    pass_out.slot        = pass_slot_q;
+    pass_out.word        = read_row.word;
+    pass_out.byte_offset = read_row.byte_offset;
+    pass_out.size        = read_row.size;
+    pass_out.op_class    = read_row.op_class;
+    pass_out.fp_op       = read_row.fp_op;
+    pass_out.fp_fmt      = read_row.fp_fmt;
+    pass_out.combined    = merge.read_combined;
+    pass_out.compare     = read_row.compare;
+  end
+
+  assign pass.valid = rst_ni && pass_valid_q;
+  assign pass.pass = pass_out;
+
+  assign dir.touch_valid = pass.valid;
+  assign dir.touch_slot = pass_slot_q;
+
+  // REFILL
+  zam_tracker_refill u_refill (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .release_valid_i (residency.release_valid),
+      .release_slot_i  (residency.release_slot),
+      .release_refill_i(residency.release_refill),
+      .read_o          (refill_read),
+      .read_slot_o     (refill_slot),
+      .read_line_addr_i(read_row.line_addr),
+      .req_valid_o     (refill_req_valid_o),
+      .req_slot_o      (refill_req_slot_o),
+      .req_line_addr_o (refill_req_line_addr_o),
+      .req_ready_i     (refill_req_ready_i)
+  );
+
+  // PERFORMANCE EVENTS
+  assign perf_ops_o = accept;
+  assign perf_passes_o = pass.valid;
+  assign perf_merged_o = merge.merge;
+  assign perf_set_full_hold_o = victim.req_valid && !victim.grant;
+
+endmodule

@@ -1,0 +1,112 @@
+// Per-slot chains of groups and per-group member lists, all in flops.
+module zam_tracker_chain
+  import zam_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // NEW GROUP AT THE TAIL
+    input logic       push_valid_i,
+    input zam_slot_t  push_slot_i,
+    input zam_entry_t push_entry_i,
+    input logic       push_fp_i,
+
+    // MEMBER JOINS THE OPEN TAIL GROUP
+    input logic                          join_valid_i,
+    input zam_entry_t                    join_group_i,
+    input zam_entry_t                    join_entry_i,
+    input logic       [ZAM_MEMBER_W-1:0] join_index_i,
+
+    // HEAD GROUP OF ONE SLOT, LEAVES ON POP
+    input  zam_slot_t    look_slot_i,
+    input  logic         pop_valid_i,
+    output zam_entry_t   look_group_o,
+    output zam_members_t look_members_o,
+    output logic         look_fp_o,
+
+    // CHAIN STATE
+    output logic       [ZAM_SLOTS-1:0] chain_valid_o,
+    output zam_entry_t [ZAM_SLOTS-1:0] chain_head_o
+);
+
+  // SLOT CHAINS
+  logic         [  ZAM_SLOTS-1:0] valid_q;
+  zam_entry_t   [  ZAM_SLOTS-1:0] head_q;
+  zam_entry_t   [  ZAM_SLOTS-1:0] tail_q;
+
+  // GROUPS, INDEXED BY HEAD ENTRY
+  zam_entry_t   [ZAM_ENTRIES-1:0] next_q;
+  zam_members_t [ZAM_ENTRIES-1:0] members_q;
+  logic         [ZAM_ENTRIES-1:0] fp_q;
+
+  // LOOK AND POP
+  // The successor comes from a flop, so a slot can pop again in the next cycle.
+  zam_entry_t                     look_next;
+  logic                           look_last;
+
+  assign look_group_o = head_q[look_slot_i];
+  assign look_members_o = members_q[look_group_o];
+  assign look_fp_o = fp_q[look_group_o];
+  assign look_next = next_q[look_group_o];
+  assign look_last = look_group_o == tail_q[look_slot_i];
+
+  // CHAIN POINTERS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        logic pop_here;
+        logic push_here;
+        pop_here  = pop_valid_i && (look_slot_i == ZAM_SLOT_W'(slot));
+        push_here = push_valid_i && (push_slot_i == ZAM_SLOT_W'(slot));
+        if (push_here) begin
+          valid_q[slot] <= 1'b1;
+        end else if (pop_here && look_last) begin
+          valid_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      logic pop_here;
+      logic push_here;
+      logic remains;
+      pop_here  = pop_valid_i && (look_slot_i == ZAM_SLOT_W'(slot));
+      push_here = push_valid_i && (push_slot_i == ZAM_SLOT_W'(slot));
+      remains   = valid_q[slot] && !(pop_here && look_last);
+      if (push_here) begin
+        tail_q[slot] <= push_entry_i;
+        if (!remains) begin
+          head_q[slot] <= push_entry_i;
+        end else if (pop_here) begin
+          head_q[slot] <= look_next;
+        end
+      end else if (pop_here && !look_last) begin
+        head_q[slot] <= look_next;
+      end
+    end
+  end
+
+  // GROUP LINKS AND MEMBERS
+  // The link from an old tail that pops in the same cycle is written but never read.
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i && valid_q[push_slot_i]) begin
+      next_q[tail_q[push_slot_i]] <= push_entry_i;
+    end
+    if (push_valid_i) begin
+      members_q[push_entry_i] <= '0;
+      fp_q[push_entry_i] <= push_fp_i;
+    end
+    if (join_valid_i) begin
+      members_q[join_group_i].count_minus_one <= join_index_i;
+      members_q[join_group_i].others[join_index_i-ZAM_MEMBER_W'(1)] <= join_entry_i;
+    end
+  end
+
+  assign chain_valid_o = valid_q;
+  assign chain_head_o  = head_q;
+
+endmodule
