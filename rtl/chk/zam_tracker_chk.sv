@@ -139,9 +139,10 @@ module zam_tracker_chk
   a_append_free_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !live_q[chain_entry_i]);
 
+  // Illegal requests and barrier arrivals free entries the tracker never saw.
   a_free_after_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_i |-> live_q[free_entry_i] && passed_q[free_entry_i]);
+      free_valid_i && live_q[free_entry_i] |-> passed_q[free_entry_i]);
 
   // ISSUE
   a_issue_from_ready :

@@ -1,0 +1,110 @@
+// Checker bindings for the units and the top level.
+
+// INGRESS
+bind zam_ingress zam_ingress_chk #(
+    .SKID_DEPTH(SKID_DEPTH)
+) u_zam_ingress_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .req_ready_o       (req_ready_o),
+    .ready_q           (ready_q),
+    .accept            (accept),
+    .free_q            (free_q),
+    .next_entry_q      (next_entry_q),
+    .next_valid_q      (next_valid_q),
+    .used_q            (used_q),
+    .pending_q         (pending_q),
+    .capture_valid_q   (capture_valid_q),
+    .chain_push        (chain_push),
+    .chain_push_ready  (chain_push_ready),
+    .bar_push          (bar_push),
+    .bar_push_ready    (bar_push_ready),
+    .illegal_push      (illegal_push),
+    .illegal_push_ready(illegal_push_ready),
+    .chain_valid       (chain.valid),
+    .chain_ready       (chain.ready),
+    .chain_req         (chain.req),
+    .bar_valid         (bar.valid),
+    .bar_ready         (bar.ready),
+    .bar_req           (bar.req),
+    .illegal_valid     (illegal.valid),
+    .illegal_ready     (illegal.ready),
+    .illegal_rsp       (illegal.rsp),
+    .free_valid        (free.valid),
+    .free_entry        (free.entry)
+);
+
+// RESPONSE
+bind zam_response zam_response_chk u_zam_response_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .meta_valid           (entry_meta.valid),
+    .meta_entry           (entry_meta.meta.entry),
+    .result_valid         (pass_result.valid),
+    .result_head          (pass_result.result.head),
+    .completion_push_ready(completion_push_ready),
+    .out_push_ready       (out_push_ready),
+    .second_valid_q       (second_valid_q),
+    .second_direct_q      (second_direct_q),
+    .split_rsp_valid      (split.rsp_valid),
+    .walk_valid_q         (walk_valid_q),
+    .walk_index_q         (walk_index_q),
+    .group_head           (group.head),
+    .group_count_minus_one(group.members.count_minus_one),
+    .walk_issue           (walk_issue),
+    .walk_last            (walk_last),
+    .walk_member          (walk_member),
+    .issue                (issue),
+    .illegal_valid        (illegal.valid),
+    .illegal_ready        (illegal.ready),
+    .illegal_entry        (illegal.rsp.entry),
+    .barrier_valid        (barrier.valid),
+    .barrier_ready        (barrier.ready),
+    .barrier_rsp          (barrier.rsp),
+    .rsp_valid_o          (rsp_valid_o),
+    .rsp_ready_i          (rsp_ready_i),
+    .rsp_txn_id_o         (rsp_txn_id_o),
+    .rsp_src_id_o         (rsp_src_id_o),
+    .rsp_status_o         (rsp_status_o),
+    .rsp_data_o           (rsp_data_o),
+    .free_valid           (free.valid),
+    .free_entry           (free.entry),
+    .release_valid        (release_evt.valid),
+    .release_ready        (release_evt.ready),
+    .release_event        (release_evt.evt),
+    .wake_valid           (wake_evt.valid),
+    .wake_ready           (wake_evt.ready),
+    .wake_event           (wake_evt.evt),
+    .evt_valid_o          (evt_valid_o),
+    .evt_ready_i          (evt_ready_i),
+    .evt                  (evt)
+);
+
+// CSR
+bind zam_csr zam_csr_chk u_zam_csr_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .psel_i       (psel_i),
+    .penable_i    (penable_i),
+    .pwrite_i     (pwrite_i),
+    .paddr_i      (paddr_i),
+    .pwdata_i     (pwdata_i),
+    .pstrb_i      (pstrb_i),
+    .prdata_o     (prdata_o),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o),
+    .irq_o        (irq_o),
+    .barrier_clear(ctrl_o.barrier_clear),
+    .irq_status_q (irq_status_q),
+    .irq_enable_q (irq_enable_q),
+    .log_valid_q  (log_valid_q),
+    .log_clear    (log_clear),
+    .overflow_q   (overflow_q),
+    .ecc_single_q (ecc_single_q),
+    .illegal_q    (illegal_q),
+    .barrier_err_q(barrier_err_q),
+    .watch_full_q (watch_full_q)
+);
+
+// TOP LEVEL
+bind zam_top zam_top_chk u_zam_top_chk (.*);

@@ -1,0 +1,92 @@
+// Bus, interrupt and counter rules of the register block.
+module zam_csr_chk
+  import zam_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                      psel_i,
+    input logic                      penable_i,
+    input logic                      pwrite_i,
+    input logic [ZAM_APB_ADDR_W-1:0] paddr_i,
+    input logic [ZAM_APB_DATA_W-1:0] pwdata_i,
+    input logic [               3:0] pstrb_i,
+    input logic [ZAM_APB_DATA_W-1:0] prdata_o,
+    input logic                      pready_o,
+    input logic                      pslverr_o,
+    input logic                      irq_o,
+
+    input logic        barrier_clear,
+    input logic [ 5:0] irq_status_q,
+    input logic [ 5:0] irq_enable_q,
+    input logic        log_valid_q,
+    input logic        log_clear,
+    input logic [31:0] overflow_q,
+    input logic [31:0] ecc_single_q,
+    input logic [31:0] illegal_q,
+    input logic [31:0] barrier_err_q,
+    input logic [31:0] watch_full_q
+);
+
+  // HOST PROTOCOL
+  a_enable_with_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
+
+  a_setup_before_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && !penable_i |=> psel_i && penable_i);
+
+  a_access_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ) && $stable(
+      pstrb_i
+  ));
+
+  // SLAVE
+  a_ready_out_of_reset :
+  assert property (@(posedge clk_i) pready_o == rst_ni);
+
+  a_error_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> psel_i && penable_i);
+
+  a_error_reads_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && pslverr_o |-> prdata_o == '0);
+
+  a_irq_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(irq_status_q & irq_enable_q));
+
+  a_clear_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) barrier_clear |=> !barrier_clear);
+
+  // ERROR COUNTERS
+  // Saturating counters never fall, and the overflow count falls only when
+  // the log is cleared.
+  a_ecc_single_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 ecc_single_q >= $past(ecc_single_q));
+
+  a_illegal_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 illegal_q >= $past(illegal_q));
+
+  a_barrier_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 barrier_err_q >= $past(
+      barrier_err_q
+  ));
+
+  a_watch_full_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ##1 watch_full_q >= $past(watch_full_q));
+
+  a_overflow_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !log_clear |=> overflow_q >= $past(
+      overflow_q
+  ));
+
+  a_overflow_needs_log :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_q != '0 |-> log_valid_q);
+
+endmodule

@@ -1,0 +1,17 @@
+rtl/chk/zam_fifo_chk.sv
+rtl/chk/zam_rr_arb_chk.sv
+rtl/chk/zam_rf_1r1w_chk.sv
+rtl/chk/zam_handshake_chk.sv
+rtl/chk/zam_ingress_chk.sv
+rtl/chk/zam_tracker_chk.sv
+rtl/chk/zam_combiner_chk.sv
+rtl/chk/zam_int_alu_chk.sv
+rtl/chk/zam_fp_alu_chk.sv
+rtl/chk/zam_line_buffer_chk.sv
+rtl/chk/zam_fill_engine_chk.sv
+rtl/chk/zam_barrier_chk.sv
+rtl/chk/zam_watch_table_chk.sv
+rtl/chk/zam_response_chk.sv
+rtl/chk/zam_csr_chk.sv
+rtl/chk/zam_top_chk.sv
+rtl/chk/zam_bind.sv

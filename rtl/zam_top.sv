@@ -1,0 +1,480 @@
+// Far-atomics and synchronization unit for one home-node slice.
+module zam_top
+  import zam_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // HOME-NODE REQUEST
+    input  logic                      req_valid_i,
+    output logic                      req_ready_o,
+    input  logic [     ZAM_TXN_W-1:0] req_txn_id_i,
+    input  logic [     ZAM_SRC_W-1:0] req_src_id_i,
+    input  logic [               3:0] req_opcode_i,
+    input  logic [               3:0] req_func_i,
+    input  logic [               2:0] req_size_i,
+    input  logic [               1:0] req_fp_fmt_i,
+    input  logic [    ZAM_ADDR_W-1:0] req_addr_i,
+    input  logic [ZAM_REQ_DATA_W-1:0] req_data_i,
+
+    // HOME-NODE RESPONSE
+    output logic                 rsp_valid_o,
+    input  logic                 rsp_ready_i,
+    output logic [ZAM_TXN_W-1:0] rsp_txn_id_o,
+    output logic [ZAM_SRC_W-1:0] rsp_src_id_o,
+    output logic [          3:0] rsp_status_o,
+    output logic [ZAM_RET_W-1:0] rsp_data_o,
+
+    // LINE PORT READ REQUEST
+    output logic                       lrq_valid_o,
+    input  logic                       lrq_ready_i,
+    output logic [ZAM_LINE_ADDR_W-1:0] lrq_addr_o,
+    output logic [     ZAM_MSHR_W-1:0] lrq_tag_o,
+
+    // LINE PORT FILL LANES
+    input  logic                  lrd0_valid_i,
+    output logic                  lrd0_ready_o,
+    input  logic [ZAM_MSHR_W-1:0] lrd0_tag_i,
+    input  logic                  lrd0_beat_i,
+    input  logic [ZAM_BEAT_W-1:0] lrd0_data_i,
+    input  logic                  lrd0_poison_i,
+    input  logic                  lrd1_valid_i,
+    output logic                  lrd1_ready_o,
+    input  logic [ZAM_MSHR_W-1:0] lrd1_tag_i,
+    input  logic                  lrd1_beat_i,
+    input  logic [ZAM_BEAT_W-1:0] lrd1_data_i,
+    input  logic                  lrd1_poison_i,
+
+    // LINE PORT WRITE-BACK LANES
+    output logic                       lwr0_valid_o,
+    input  logic                       lwr0_ready_i,
+    output logic [ZAM_LINE_ADDR_W-1:0] lwr0_addr_o,
+    output logic [   ZAM_WB_TAG_W-1:0] lwr0_tag_o,
+    output logic                       lwr0_beat_o,
+    output logic [     ZAM_BEAT_W-1:0] lwr0_data_o,
+    output logic                       lwr0_poison_o,
+    output logic                       lwr1_valid_o,
+    input  logic                       lwr1_ready_i,
+    output logic [ZAM_LINE_ADDR_W-1:0] lwr1_addr_o,
+    output logic [   ZAM_WB_TAG_W-1:0] lwr1_tag_o,
+    output logic                       lwr1_beat_o,
+    output logic [     ZAM_BEAT_W-1:0] lwr1_data_o,
+    output logic                       lwr1_poison_o,
+
+    // LINE PORT WRITE-BACK ACKNOWLEDGE
+    input  logic                    lwa_valid_i,
+    output logic                    lwa_ready_o,
+    input  logic [ZAM_WB_TAG_W-1:0] lwa_tag_i,
+
+    // RECALL
+    input  logic                       rcq_valid_i,
+    output logic                       rcq_ready_o,
+    input  logic [ZAM_LINE_ADDR_W-1:0] rcq_addr_i,
+    output logic                       rcs_valid_o,
+    input  logic                       rcs_ready_i,
+    output logic [ZAM_LINE_ADDR_W-1:0] rcs_addr_o,
+    output logic                       rcs_status_o,
+
+    // EVENT
+    output logic                       evt_valid_o,
+    input  logic                       evt_ready_i,
+    output logic                       evt_type_o,
+    output logic [      ZAM_SRC_W-1:0] evt_src_id_o,
+    output logic [      ZAM_TXN_W-1:0] evt_txn_id_o,
+    output logic [ZAM_LINE_ADDR_W-1:0] evt_addr_o,
+    output logic [                1:0] evt_reason_o,
+    output logic [  ZAM_BARRIER_W-1:0] evt_barrier_o,
+    output logic                       evt_generation_o,
+
+    // APB4
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    input  logic [ZAM_APB_ADDR_W-1:0] paddr_i,
+    input  logic [ZAM_APB_DATA_W-1:0] pwdata_i,
+    input  logic [               3:0] pstrb_i,
+    input  logic [               2:0] pprot_i,
+    output logic [ZAM_APB_DATA_W-1:0] prdata_o,
+    output logic                      pready_o,
+    output logic                      pslverr_o,
+    output logic                      irq_o
+);
+
+  // BUILD OPTIONS
+  // The recall engine is not part of this build, so recalls are never
+  // accepted. With BarrierPresent clear, ingress answers barrier arrivals
+  // ILLEGAL, and with WatchPresent clear every WAIT finds the watch table
+  // full and answers NOT_ARMED.
+  localparam bit BarrierPresent = 1'b0;
+  localparam bit WatchPresent = 1'b0;
+
+  // UNIT INTERFACES
+  zam_chain_if chain_bus ();
+  zam_bar_if bar_bus ();
+  zam_direct_rsp_if illegal_bus ();
+  zam_direct_rsp_if barrier_rsp_bus ();
+  zam_meta_if meta_bus ();
+  zam_free_if free_bus ();
+  zam_dir_if dir_bus ();
+  zam_victim_if victim_bus ();
+  zam_merge_if merge_bus ();
+  zam_pass_if pass_bus ();
+  zam_residency_if residency_bus ();
+  zam_result_if result_bus ();
+  zam_split_if split_bus ();
+  zam_bank_if bank_bus ();
+  zam_bank_if recall_bank_bus ();
+  zam_watch_if watch_bus ();
+  zam_evt_if release_bus ();
+  zam_evt_if wake_bus ();
+
+  // CONTROL, ERRORS AND COUNTERS
+  localparam int unsigned ERR_SOURCES = 4;
+  localparam int unsigned ERR_INGRESS = 0;
+  localparam int unsigned ERR_LINE_BUFFER = 1;
+  localparam int unsigned ERR_BARRIER = 2;
+  localparam int unsigned ERR_WATCH = 3;
+  localparam int unsigned PERF_SOURCES = 4;
+
+  zam_ctrl_t                         ctrl;
+  logic                              inject_done;
+  logic           [   ZAM_ENTRY_W:0] entries_used;
+  logic           [ ERR_SOURCES-1:0] err_valid;
+  zam_err_t       [ ERR_SOURCES-1:0] err;
+  zam_perf_t      [PERF_SOURCES-1:0] perf;
+  zam_perf_t                         line_buffer_perf;
+  zam_perf_t                         response_perf;
+  logic                              tracker_perf_ops;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Passes are counted once, by the line buffer at the write stage.
+  logic                              tracker_perf_passes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              tracker_perf_merged;
+  logic                              tracker_perf_set_full_hold;
+  logic                              fill_perf_fill;
+  logic                              fill_perf_write_back;
+
+  // REFILL PATH
+  logic                              refill_req_valid;
+  zam_slot_t                         refill_req_slot;
+  zam_line_addr_t                    refill_req_line_addr;
+  logic                              refill_req_ready;
+
+  // RECALL ENGINE TIE-OFF
+  // No slot is blocked, no recall write-back is offered and the recall
+  // channel never accepts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Outputs meant for the recall engine have no reader in this build.
+  logic           [   ZAM_SLOTS-1:0] recall_inflight_zero;
+  logic           [   ZAM_SLOTS-1:0] recall_first_pass_owed;
+  logic                              recall_wb_ready;
+  logic           [ZAM_WB_TAG_W-1:0] recall_wb_tag;
+  logic                              wb_table_hit;
+  logic                              wb_ack_valid;
+  logic           [ZAM_WB_TAG_W-1:0] wb_ack_tag;
+  zam_line_addr_t                    wb_ack_addr;
+  logic                              recall_port_unused;
+  logic                              recall_bank_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rcq_ready_o = 1'b0;
+  assign rcs_valid_o = 1'b0;
+  assign rcs_addr_o = '0;
+  assign rcs_status_o = ZAM_RCS_NOT_PRESENT;
+  assign recall_port_unused = rcq_valid_i ^ (^rcq_addr_i) ^ rcs_ready_i;
+
+  assign residency_bus.drain_valid = 1'b0;
+  assign residency_bus.drain_slot = '0;
+  assign residency_bus.release_valid = 1'b0;
+  assign residency_bus.release_slot = '0;
+  assign residency_bus.release_refill = 1'b0;
+
+  assign recall_bank_bus.fill_valid = '0;
+  assign recall_bank_bus.fill_slot = '0;
+  assign recall_bank_bus.fill_data = '0;
+  assign recall_bank_bus.read_valid = '0;
+  assign recall_bank_bus.read_slot = '0;
+  assign recall_bank_unused = (^recall_bank_bus.fill_ready) ^ (^recall_bank_bus.read_ready)
+      ^ (^recall_bank_bus.data_valid) ^ (^recall_bank_bus.data_slot) ^ (^recall_bank_bus.data)
+      ^ (^recall_bank_bus.data_poison);
+
+  // WATCH TABLE
+  if (WatchPresent) begin : g_watch
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Wakes are counted at the event port.
+    logic wake_sent;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    zam_watch_table u_watch_table (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .watch      (watch_bus),
+        .free       (free_bus),
+        .wake       (wake_bus),
+        .err_valid_o(err_valid[ERR_WATCH]),
+        .err_o      (err[ERR_WATCH]),
+        .wake_o     (wake_sent)
+    );
+  end else begin : g_watch_tie
+    // No entry is ever free, so a WAIT answers NOT_ARMED and no wake is made.
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Arms and wake marks have no reader without the watch table.
+    logic watch_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign watch_bus.armed = 1'b0;
+    assign watch_bus.slot_watched = '0;
+    assign wake_bus.valid = 1'b0;
+    assign wake_bus.evt = '0;
+    assign err_valid[ERR_WATCH] = 1'b0;
+    assign err[ERR_WATCH] = '0;
+    assign watch_unused = watch_bus.arm_valid ^ (^watch_bus.arm) ^ watch_bus.wake_valid
+        ^ (^watch_bus.wake_slot) ^ (^watch_bus.wake_reason) ^ wake_bus.ready;
+  end
+
+  // BARRIER ENGINE
+  if (BarrierPresent) begin : g_barrier
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Releases are counted at the event port.
+    logic release_sent;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    zam_barrier u_barrier (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .ctrl_i     (ctrl),
+        .arrive     (bar_bus),
+        .response   (barrier_rsp_bus),
+        .release_evt(release_bus),
+        .err_valid_o(err_valid[ERR_BARRIER]),
+        .err_o      (err[ERR_BARRIER]),
+        .release_o  (release_sent)
+    );
+  end else begin : g_barrier_tie
+    // Ingress never dispatches an arrival while BarrierPresent is clear.
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Arrivals and clears have no reader without the barrier engine.
+    logic barrier_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign bar_bus.ready = 1'b0;
+    assign barrier_rsp_bus.valid = 1'b0;
+    assign barrier_rsp_bus.rsp = '0;
+    assign release_bus.valid = 1'b0;
+    assign release_bus.evt = '0;
+    assign err_valid[ERR_BARRIER] = 1'b0;
+    assign err[ERR_BARRIER] = '0;
+    assign barrier_unused = bar_bus.valid ^ (^bar_bus.req) ^ barrier_rsp_bus.ready
+        ^ release_bus.ready ^ ctrl.barrier_clear ^ (^ctrl.barrier_clear_id);
+  end
+
+  // INGRESS
+  zam_ingress #(
+      .BARRIER_PRESENT(BarrierPresent)
+  ) u_ingress (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (req_valid_i),
+      .req_ready_o   (req_ready_o),
+      .req_txn_id_i  (req_txn_id_i),
+      .req_src_id_i  (req_src_id_i),
+      .req_opcode_i  (req_opcode_i),
+      .req_func_i    (req_func_i),
+      .req_size_i    (req_size_i),
+      .req_fp_fmt_i  (req_fp_fmt_i),
+      .req_addr_i    (req_addr_i),
+      .req_data_i    (req_data_i),
+      .chain         (chain_bus),
+      .bar           (bar_bus),
+      .illegal       (illegal_bus),
+      .entry_meta    (meta_bus),
+      .free          (free_bus),
+      .err_valid_o   (err_valid[ERR_INGRESS]),
+      .err_o         (err[ERR_INGRESS]),
+      .entries_used_o(entries_used)
+  );
+
+  // TRACKER
+  zam_tracker u_tracker (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .chain                 (chain_bus),
+      .dir                   (dir_bus),
+      .victim                (victim_bus),
+      .merge                 (merge_bus),
+      .pass                  (pass_bus),
+      .residency             (residency_bus),
+      .free                  (free_bus),
+      .recall_block_i        ('0),
+      .inflight_zero_o       (recall_inflight_zero),
+      .first_pass_owed_o     (recall_first_pass_owed),
+      .refill_req_valid_o    (refill_req_valid),
+      .refill_req_slot_o     (refill_req_slot),
+      .refill_req_line_addr_o(refill_req_line_addr),
+      .refill_req_ready_i    (refill_req_ready),
+      .perf_ops_o            (tracker_perf_ops),
+      .perf_passes_o         (tracker_perf_passes),
+      .perf_merged_o         (tracker_perf_merged),
+      .perf_set_full_hold_o  (tracker_perf_set_full_hold)
+  );
+
+  // COMBINER
+  zam_combiner u_combiner (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ctrl_i(ctrl),
+      .merge (merge_bus),
+      .split (split_bus),
+      .free  (free_bus)
+  );
+
+  // LINE BUFFER
+  zam_line_buffer u_line_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctrl_i       (ctrl),
+      .inject_done_o(inject_done),
+      .pass         (pass_bus),
+      .result       (result_bus),
+      .dir          (dir_bus),
+      .bank         (bank_bus),
+      .recall_bank  (recall_bank_bus),
+      .residency    (residency_bus),
+      .watch        (watch_bus),
+      .err_valid_o  (err_valid[ERR_LINE_BUFFER]),
+      .err_o        (err[ERR_LINE_BUFFER]),
+      .perf_o       (line_buffer_perf)
+  );
+
+  // FILL AND WRITE-BACK ENGINE
+  zam_fill_engine u_fill_engine (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .victim                (victim_bus),
+      .dir                   (dir_bus),
+      .slot_watched_i        (watch_bus.slot_watched),
+      .bank                  (bank_bus),
+      .residency             (residency_bus),
+      .lrq_valid_o           (lrq_valid_o),
+      .lrq_ready_i           (lrq_ready_i),
+      .lrq_addr_o            (lrq_addr_o),
+      .lrq_tag_o             (lrq_tag_o),
+      .lrd0_valid_i          (lrd0_valid_i),
+      .lrd0_ready_o          (lrd0_ready_o),
+      .lrd0_tag_i            (lrd0_tag_i),
+      .lrd0_beat_i           (lrd0_beat_i),
+      .lrd0_data_i           (lrd0_data_i),
+      .lrd0_poison_i         (lrd0_poison_i),
+      .lrd1_valid_i          (lrd1_valid_i),
+      .lrd1_ready_o          (lrd1_ready_o),
+      .lrd1_tag_i            (lrd1_tag_i),
+      .lrd1_beat_i           (lrd1_beat_i),
+      .lrd1_data_i           (lrd1_data_i),
+      .lrd1_poison_i         (lrd1_poison_i),
+      .lwr0_valid_o          (lwr0_valid_o),
+      .lwr0_ready_i          (lwr0_ready_i),
+      .lwr0_addr_o           (lwr0_addr_o),
+      .lwr0_tag_o            (lwr0_tag_o),
+      .lwr0_beat_o           (lwr0_beat_o),
+      .lwr0_data_o           (lwr0_data_o),
+      .lwr0_poison_o         (lwr0_poison_o),
+      .lwr1_valid_o          (lwr1_valid_o),
+      .lwr1_ready_i          (lwr1_ready_i),
+      .lwr1_addr_o           (lwr1_addr_o),
+      .lwr1_tag_o            (lwr1_tag_o),
+      .lwr1_beat_o           (lwr1_beat_o),
+      .lwr1_data_o           (lwr1_data_o),
+      .lwr1_poison_o         (lwr1_poison_o),
+      .lwa_valid_i           (lwa_valid_i),
+      .lwa_ready_o           (lwa_ready_o),
+      .lwa_tag_i             (lwa_tag_i),
+      .refill_req_valid_i    (refill_req_valid),
+      .refill_req_ready_o    (refill_req_ready),
+      .refill_req_slot_i     (refill_req_slot),
+      .refill_req_line_addr_i(refill_req_line_addr),
+      .recall_block_valid_i  ('0),
+      .recall_block_addr_i   ('0),
+      .recall_wb_valid_i     (1'b0),
+      .recall_wb_ready_o     (recall_wb_ready),
+      .recall_wb_line_addr_i ('0),
+      .recall_wb_data_i      ('0),
+      .recall_wb_poison_i    ('0),
+      .recall_wb_tag_o       (recall_wb_tag),
+      .wb_lookup_addr_i      ('0),
+      .wb_table_hit_o        (wb_table_hit),
+      .wb_ack_valid_o        (wb_ack_valid),
+      .wb_ack_tag_o          (wb_ack_tag),
+      .wb_ack_addr_o         (wb_ack_addr),
+      .perf_fill_o           (fill_perf_fill),
+      .perf_write_back_o     (fill_perf_write_back)
+  );
+
+  // RESPONSE AND EVENTS
+  zam_response u_response (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_meta      (meta_bus),
+      .pass_result     (result_bus),
+      .split           (split_bus),
+      .illegal         (illegal_bus),
+      .barrier         (barrier_rsp_bus),
+      .free            (free_bus),
+      .release_evt     (release_bus),
+      .wake_evt        (wake_bus),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_ready_i     (rsp_ready_i),
+      .rsp_txn_id_o    (rsp_txn_id_o),
+      .rsp_src_id_o    (rsp_src_id_o),
+      .rsp_status_o    (rsp_status_o),
+      .rsp_data_o      (rsp_data_o),
+      .evt_valid_o     (evt_valid_o),
+      .evt_ready_i     (evt_ready_i),
+      .evt_type_o      (evt_type_o),
+      .evt_src_id_o    (evt_src_id_o),
+      .evt_txn_id_o    (evt_txn_id_o),
+      .evt_addr_o      (evt_addr_o),
+      .evt_reason_o    (evt_reason_o),
+      .evt_barrier_o   (evt_barrier_o),
+      .evt_generation_o(evt_generation_o),
+      .perf_o          (response_perf)
+  );
+
+  // REGISTERS
+  // Each counter field has exactly one source, and the register block adds
+  // the sources field by field.
+  assign perf[0] = '{
+          ops: tracker_perf_ops,
+          merged: tracker_perf_merged,
+          set_full_hold: tracker_perf_set_full_hold,
+          default: 1'b0
+      };
+  assign perf[1] = line_buffer_perf;
+  assign perf[2] = '{fills: fill_perf_fill, write_backs: fill_perf_write_back, default: 1'b0};
+  assign perf[3] = response_perf;
+
+  zam_csr #(
+      .PERF_SOURCES(PERF_SOURCES),
+      .ERR_SOURCES (ERR_SOURCES)
+  ) u_csr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .irq_o         (irq_o),
+      .ctrl_o        (ctrl),
+      .perf_i        (perf),
+      .err_valid_i   (err_valid),
+      .err_i         (err),
+      .inject_done_i (inject_done),
+      .entries_used_i(entries_used)
+  );
+
+endmodule
