@@ -2,9 +2,8 @@
 module zam_ingress
   import zam_pkg::*;
 #(
-    parameter bit BARRIER_PRESENT = 1'b1,
-    parameter int unsigned SKID_DEPTH = 4,
-    localparam int unsigned PENDING_W = $clog2(SKID_DEPTH + 1)
+    parameter  int unsigned SKID_DEPTH = 4,
+    localparam int unsigned PENDING_W  = $clog2(SKID_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -192,7 +191,7 @@ module zam_ingress
       end
       ZAM_OP_BARRIER: begin
         size_legal = 1'b1;
-        dest       = BARRIER_PRESENT ? DEST_BARRIER : DEST_ILLEGAL;
+        dest       = DEST_BARRIER;
       end
       default: dest = DEST_ILLEGAL;
     endcase

@@ -100,13 +100,8 @@ module zam_top
     output logic                      irq_o
 );
 
-  // BUILD OPTIONS
   // The recall engine is not part of this build, so recalls are never
-  // accepted. With BarrierPresent clear, ingress answers barrier arrivals
-  // ILLEGAL, and with WatchPresent clear every WAIT finds the watch table
-  // full and answers NOT_ARMED.
-  localparam bit BarrierPresent = 1'b0;
-  localparam bit WatchPresent = 1'b0;
+  // accepted.
 
   // UNIT INTERFACES
   zam_chain_if chain_bus ();
@@ -199,79 +194,38 @@ module zam_top
       ^ (^recall_bank_bus.data_poison);
 
   // WATCH TABLE
-  if (WatchPresent) begin : g_watch
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Wakes are counted at the event port.
-    logic wake_sent;
-    /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Wakes and releases are counted at the event port.
+  logic wake_sent;
+  logic release_sent;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    zam_watch_table u_watch_table (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .watch      (watch_bus),
-        .free       (free_bus),
-        .wake       (wake_bus),
-        .err_valid_o(err_valid[ERR_WATCH]),
-        .err_o      (err[ERR_WATCH]),
-        .wake_o     (wake_sent)
-    );
-  end else begin : g_watch_tie
-    // No entry is ever free, so a WAIT answers NOT_ARMED and no wake is made.
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Arms and wake marks have no reader without the watch table.
-    logic watch_unused;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign watch_bus.armed = 1'b0;
-    assign watch_bus.slot_watched = '0;
-    assign wake_bus.valid = 1'b0;
-    assign wake_bus.evt = '0;
-    assign err_valid[ERR_WATCH] = 1'b0;
-    assign err[ERR_WATCH] = '0;
-    assign watch_unused = watch_bus.arm_valid ^ (^watch_bus.arm) ^ watch_bus.wake_valid
-        ^ (^watch_bus.wake_slot) ^ (^watch_bus.wake_reason) ^ wake_bus.ready;
-  end
+  zam_watch_table u_watch_table (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .watch      (watch_bus),
+      .free       (free_bus),
+      .wake       (wake_bus),
+      .err_valid_o(err_valid[ERR_WATCH]),
+      .err_o      (err[ERR_WATCH]),
+      .wake_o     (wake_sent)
+  );
 
   // BARRIER ENGINE
-  if (BarrierPresent) begin : g_barrier
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Releases are counted at the event port.
-    logic release_sent;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    zam_barrier u_barrier (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .ctrl_i     (ctrl),
-        .arrive     (bar_bus),
-        .response   (barrier_rsp_bus),
-        .release_evt(release_bus),
-        .err_valid_o(err_valid[ERR_BARRIER]),
-        .err_o      (err[ERR_BARRIER]),
-        .release_o  (release_sent)
-    );
-  end else begin : g_barrier_tie
-    // Ingress never dispatches an arrival while BarrierPresent is clear.
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Arrivals and clears have no reader without the barrier engine.
-    logic barrier_unused;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign bar_bus.ready = 1'b0;
-    assign barrier_rsp_bus.valid = 1'b0;
-    assign barrier_rsp_bus.rsp = '0;
-    assign release_bus.valid = 1'b0;
-    assign release_bus.evt = '0;
-    assign err_valid[ERR_BARRIER] = 1'b0;
-    assign err[ERR_BARRIER] = '0;
-    assign barrier_unused = bar_bus.valid ^ (^bar_bus.req) ^ barrier_rsp_bus.ready
-        ^ release_bus.ready ^ ctrl.barrier_clear ^ (^ctrl.barrier_clear_id);
-  end
+  zam_barrier u_barrier (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ctrl_i     (ctrl),
+      .arrive     (bar_bus),
+      .response   (barrier_rsp_bus),
+      .release_evt(release_bus),
+      .err_valid_o(err_valid[ERR_BARRIER]),
+      .err_o      (err[ERR_BARRIER]),
+      .release_o  (release_sent)
+  );
 
   // INGRESS
-  zam_ingress #(
-      .BARRIER_PRESENT(BarrierPresent)
-  ) u_ingress (
+  zam_ingress u_ingress (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .req_valid_i   (req_valid_i),

@@ -1,0 +1,792 @@
+// Self-checking testbench of the barrier engine against a behavioural model.
+module tb_barrier;
+  import zam_pkg::*;
+
+  localparam int unsigned BARRIERS = ZAM_BARRIERS;
+  localparam int unsigned ENTRIES = ZAM_ENTRIES;
+  localparam int unsigned UNIT_LATENCY = 5;  // share of the 8-cycle release budget
+  localparam int unsigned SPEC_LATENCY = 8;
+
+  // CLOCK, RESET AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  bit   reset_request = 1'b1;
+
+  always #5 clk = ~clk;
+
+  zam_ctrl_t ctrl;
+  zam_bar_if arrive ();
+  zam_direct_rsp_if response ();
+  zam_evt_if release_evt ();
+  logic     err_valid;
+  zam_err_t err;
+  logic     release_pulse;
+
+  zam_barrier dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .ctrl_i     (ctrl),
+      .arrive     (arrive),
+      .response   (response),
+      .release_evt(release_evt),
+      .err_valid_o(err_valid),
+      .err_o      (err),
+      .release_o  (release_pulse)
+  );
+
+  // CHECK COUNTS
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // MODEL STATE
+  // Arrivals and clears wait in a queue per barrier and are executed in
+  // acceptance order once the response of the arrival has been seen, because
+  // whether an earlier release still counted as pending can depend on when
+  // the unit handled the arrival.
+  typedef struct {
+    bit     is_clear;
+    longint accept_cycle;
+    int     entry;
+    int     participants;
+    bit     generation;
+  } item_t;
+
+  typedef struct {
+    bit     generation;
+    longint accept_cycle;
+    bit     dropped;
+    int     seen;          // index of the observed release, or -1
+  } expected_t;
+
+  typedef struct {
+    bit     generation;
+    longint offer_cycle;
+    longint taken_cycle;  // -1 while offered
+  } observed_t;
+
+  item_t           todo                 [BARRIERS] [$];
+  expected_t       expected             [BARRIERS] [$];
+  observed_t       observed             [BARRIERS] [$];
+  int              match_exp            [BARRIERS];
+  int              match_obs            [BARRIERS];
+  bit              model_gen            [BARRIERS];
+  int              model_count          [BARRIERS];
+  int              model_target         [BARRIERS];
+  int              last_release         [BARRIERS] [2];  // expected index, -1 if none
+  int              err_expected         [BARRIERS];
+  int              err_seen             [BARRIERS];
+
+  bit              got                  [ ENTRIES];
+  zam_direct_rsp_t got_rsp              [ ENTRIES];
+  longint          got_cycle            [ ENTRIES];
+  bit              entry_busy           [ ENTRIES];
+  int              entry_barrier        [ ENTRIES];
+
+  int              status_count         [       8];
+  int              total_ok = 0;
+  int              total_busy = 0;
+  int              total_error = 0;
+  int              total_releases = 0;
+  int              total_dropped = 0;
+  int              total_clears = 0;
+  int              taken_count = 0;
+  int              pulse_count = 0;
+  int              ambiguous = 0;
+  int              max_latency = 0;
+  bit              latency_check = 1'b0;
+  int              latency_checked = 0;
+
+  function automatic void model_reset();
+    for (int b = 0; b < BARRIERS; b++) begin
+      todo[b].delete();
+      expected[b].delete();
+      observed[b].delete();
+      match_exp[b] = 0;
+      match_obs[b] = 0;
+      model_gen[b] = 1'b0;
+      model_count[b] = 0;
+      model_target[b] = 0;
+      last_release[b][0] = -1;
+      last_release[b][1] = -1;
+      err_expected[b] = 0;
+      err_seen[b] = 0;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      got[e] = 1'b0;
+      entry_busy[e] = 1'b0;
+    end
+    pulse_count = 0;
+    taken_count = 0;
+  endfunction
+
+  // Pair completions with observed releases of the same barrier in order.
+  function automatic void match_releases(int b);
+    while (match_exp[b] < expected[b].size() && match_obs[b] < observed[b].size()) begin
+      if (expected[b][match_exp[b]].dropped) begin
+        match_exp[b]++;
+        continue;
+      end
+      begin
+        expected_t ex;
+        observed_t ob;
+        int latency;
+        ex = expected[b][match_exp[b]];
+        ob = observed[b][match_obs[b]];
+        check(ex.generation == ob.generation, $sformatf(
+              "barrier %0d release generation %0d, expected %0d", b, ob.generation, ex.generation));
+        check(ob.offer_cycle >= ex.accept_cycle, $sformatf(
+              "barrier %0d release offered at %0d before its arrival at %0d",
+              b,
+              ob.offer_cycle,
+              ex.accept_cycle
+              ));
+        latency = int'(ob.offer_cycle - ex.accept_cycle);
+        if (latency_check) begin
+          latency_checked++;
+          if (latency > max_latency) max_latency = latency;
+          check(latency <= int'(UNIT_LATENCY), $sformatf(
+                "barrier %0d release latency %0d cycles", b, latency));
+          check(latency + 3 <= int'(SPEC_LATENCY), "release latency at the ports");
+        end
+        expected[b][match_exp[b]].seen = match_obs[b];
+        total_releases++;
+        match_exp[b]++;
+        match_obs[b]++;
+      end
+    end
+  endfunction
+
+  function automatic longint release_taken_cycle(int b, int index);
+    int seen;
+    if (index < 0) return -2;  // no release
+    seen = expected[b][index].seen;
+    if (seen < 0) return -1;  // not offered yet
+    return observed[b][seen].taken_cycle;
+  endfunction
+
+  function automatic void model_clear(int b, longint clear_cycle);
+    match_releases(b);
+    for (int i = 0; i < expected[b].size(); i++) begin
+      if (expected[b][i].dropped) continue;
+      if (expected[b][i].seen >= 0) begin
+        check(observed[b][expected[b][i].seen].offer_cycle <= clear_cycle, $sformatf(
+              "barrier %0d release offered at %0d after its clear at %0d",
+              b,
+              observed[b][expected[b][i].seen].offer_cycle,
+              clear_cycle
+              ));
+      end else begin
+        expected[b][i].dropped = 1'b1;
+        total_dropped++;
+      end
+    end
+    model_gen[b] = 1'b0;
+    model_count[b] = 0;
+    model_target[b] = 0;
+    last_release[b][0] = -1;
+    last_release[b][1] = -1;
+    total_clears++;
+  endfunction
+
+  function automatic void model_arrival(int b, item_t it);
+    zam_direct_rsp_t rsp;
+    longint taken;
+    longint response_cycle;
+    bit pending;
+    zam_status_e want;
+    logic [ZAM_RET_W-1:0] want_data;
+
+    rsp = got_rsp[it.entry];
+    response_cycle = got_cycle[it.entry];
+    want_data = '0;
+
+    if (it.generation != model_gen[b]) begin
+      want = ZAM_ST_BAR_ERR;
+    end else begin
+      taken = release_taken_cycle(b, last_release[b][it.generation]);
+      if (taken == -2) begin
+        pending = 1'b0;
+      end else if (taken == -1 || taken >= response_cycle) begin
+        pending = 1'b1;
+      end else if (taken < it.accept_cycle) begin
+        pending = 1'b0;
+      end else begin
+        // The release left between acceptance and response, so either
+        // outcome is allowed and the model follows the unit.
+        pending = rsp.status == ZAM_ST_BAR_BUSY;
+        ambiguous++;
+      end
+
+      if (pending) begin
+        want = ZAM_ST_BAR_BUSY;
+      end else if (model_count[b] != 0 && it.participants != model_target[b]) begin
+        want = ZAM_ST_BAR_ERR;
+      end else begin
+        want = ZAM_ST_OK;
+        if (model_count[b] == 0) model_target[b] = it.participants;
+        want_data[11:0] = 12'(model_count[b]);
+        model_count[b]++;
+        if (model_count[b] == it.participants) begin
+          want_data[12]  = 1'b1;
+          model_count[b] = 0;
+          expected[b].push_back('{it.generation, it.accept_cycle, 1'b0, -1});
+          last_release[b][it.generation] = expected[b].size() - 1;
+          model_gen[b] = !model_gen[b];
+        end
+      end
+    end
+
+    check(rsp.status == want, $sformatf(
+          "barrier %0d entry %0d status %0d, expected %0d", b, it.entry, rsp.status, want));
+    check(rsp.data == want_data, $sformatf(
+          "barrier %0d entry %0d data %0h, expected %0h", b, it.entry, rsp.data, want_data));
+    if (want == ZAM_ST_BAR_ERR) err_expected[b]++;
+    status_count[int'(want)]++;
+    if (want == ZAM_ST_OK) total_ok++;
+    if (want == ZAM_ST_BAR_BUSY) total_busy++;
+    if (want == ZAM_ST_BAR_ERR) total_error++;
+    got[it.entry] = 1'b0;
+    entry_busy[it.entry] = 1'b0;
+  endfunction
+
+  function automatic void model_step();
+    for (int b = 0; b < BARRIERS; b++) begin
+      match_releases(b);
+      while (todo[b].size() != 0) begin
+        item_t it;
+        it = todo[b][0];
+        if (it.is_clear) begin
+          model_clear(b, it.accept_cycle);
+        end else if (got[it.entry]) begin
+          model_arrival(b, it);
+        end else begin
+          break;
+        end
+        void'(todo[b].pop_front());
+        match_releases(b);
+      end
+    end
+  endfunction
+
+  function automatic bit model_idle();
+    for (int b = 0; b < BARRIERS; b++) begin
+      if (todo[b].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every completion not dropped by a clear has left exactly once.
+  function automatic void model_final_check();
+    for (int b = 0; b < BARRIERS; b++) begin
+      match_releases(b);
+      for (int i = 0; i < expected[b].size(); i++) begin
+        if (expected[b][i].dropped) continue;
+        check(expected[b][i].seen >= 0 && observed[b][expected[b][i].seen].taken_cycle >= 0,
+              $sformatf("barrier %0d completion %0d never released", b, i));
+      end
+      check(
+          match_obs[b] == observed[b].size(), $sformatf(
+          "barrier %0d has %0d releases without a completion", b, observed[b].size() - match_obs[b]
+          ));
+      check(err_seen[b] == err_expected[b], $sformatf(
+            "barrier %0d error reports %0d, expected %0d", b, err_seen[b], err_expected[b]));
+      expected[b].delete();
+      observed[b].delete();
+      match_exp[b] = 0;
+      match_obs[b] = 0;
+      last_release[b][0] = -1;
+      last_release[b][1] = -1;
+      err_expected[b] = 0;
+      err_seen[b] = 0;
+    end
+    check(pulse_count == taken_count, $sformatf(
+          "%0d release counter pulses for %0d releases", pulse_count, taken_count));
+    pulse_count = 0;
+    taken_count = 0;
+  endfunction
+
+  // STIMULUS STATE
+  typedef struct {
+    int barrier;
+    int participants;
+    bit generation;
+  } send_t;
+
+  send_t send_q                     [$];
+  bit    drive_valid = 1'b0;
+  send_t drive_item;
+  int    drive_entry;
+  int    rsp_ready_pct = 100;
+  int    rel_ready_pct = 100;
+  int    idle_pct = 0;
+  bit    clear_now = 1'b0;
+  int    clear_id = 0;
+  bit    rel_was_valid = 1'b0;
+  bit    rel_was_taken = 1'b0;
+  bit    expect_first_accept = 1'b0;
+
+  function automatic int alloc_entry();
+    int start;
+    start = $urandom_range(ENTRIES - 1);
+    for (int i = 0; i < ENTRIES; i++) begin
+      int e;
+      e = (start + i) % ENTRIES;
+      if (!entry_busy[e]) return e;
+    end
+    return -1;
+  endfunction
+
+  // CYCLE LOOP
+  // Inputs change at the falling edge, and every handshake is recorded just
+  // after it, once the unit's outputs have settled for the coming edge.
+  task automatic run_cycle();
+    @(negedge clk);
+    cycle++;
+    rst_n = !reset_request;
+    if (cycle > 400000) begin
+      $display("FAIL watchdog");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+
+    // Arrival driver
+    if (!drive_valid && send_q.size() != 0 && $urandom_range(99) >= idle_pct) begin
+      int e;
+      e = alloc_entry();
+      if (e >= 0) begin
+        drive_item = send_q.pop_front();
+        drive_entry = e;
+        entry_busy[e] = 1'b1;
+        drive_valid = 1'b1;
+      end
+    end
+    arrive.valid = drive_valid;
+    arrive.req = drive_valid ?
+    '{
+        entry: ZAM_ENTRY_W'(drive_entry),
+        barrier: ZAM_BARRIER_W'(drive_item.barrier),
+        count_minus_one: ZAM_BAR_FIELD_W'(drive_item.participants - 1),
+        generation: drive_item.generation
+    }
+    : '0;
+    response.ready = $urandom_range(99) < rsp_ready_pct;
+    release_evt.ready = $urandom_range(99) < rel_ready_pct;
+    ctrl = '0;
+    ctrl.barrier_clear = clear_now;
+    ctrl.barrier_clear_id = ZAM_BARRIER_W'(clear_id);
+
+    #1;
+    monitor();
+    clear_now = 1'b0;
+  endtask
+
+  task automatic monitor();
+    if (!rst_n) begin
+      check(!arrive.ready && !response.valid && !release_evt.valid, "outputs quiet in reset");
+      return;
+    end
+
+    if (expect_first_accept) begin
+      check(arrive.ready, "arrival accepted in the first cycle after reset");
+      expect_first_accept = 1'b0;
+    end
+
+    // Clear, ordered ahead of an arrival accepted in the same cycle
+    if (ctrl.barrier_clear) begin
+      todo[int'(ctrl.barrier_clear_id)].push_back('{1'b1, cycle, 0, 0, 1'b0});
+    end
+
+    // Arrival
+    if (arrive.valid && arrive.ready) begin
+      int b;
+      b = int'(arrive.req.barrier);
+      todo[b].push_back('{1'b0, cycle, int'(arrive.req.entry), int'(arrive.req.count_minus_one) + 1,
+                        arrive.req.generation});
+      drive_valid = 1'b0;
+    end
+
+    // Response
+    if (response.valid && response.ready) begin
+      int e;
+      e = int'(response.rsp.entry);
+      check(entry_busy[e] && !got[e], $sformatf("response for entry %0d not outstanding", e));
+      got[e] = 1'b1;
+      got_rsp[e] = response.rsp;
+      got_cycle[e] = cycle;
+    end
+
+    // Release
+    if (release_evt.valid) begin
+      int b;
+      b = int'(release_evt.evt.barrier);
+      check(release_evt.evt.kind == ZAM_EVT_RELEASE, "release event kind");
+      if (!rel_was_valid || rel_was_taken) begin
+        observed[b].push_back('{release_evt.evt.generation, cycle, -1});
+      end
+      if (release_evt.ready) begin
+        observed[b][observed[b].size()-1].taken_cycle = cycle;
+        taken_count++;
+      end
+    end
+    rel_was_valid = release_evt.valid;
+    rel_was_taken = release_evt.valid && release_evt.ready;
+
+    // Release counter pulse of the previous cycle
+    if (release_pulse) pulse_count++;
+
+    // Error report of the previous cycle
+    if (err_valid) begin
+      check(err.kind == ZAM_ERR_BARRIER && err.line_addr < ZAM_LINE_ADDR_W'(BARRIERS),
+            "barrier error report fields");
+      if (err.line_addr < ZAM_LINE_ADDR_W'(BARRIERS)) err_seen[int'(err.line_addr)]++;
+    end
+
+    model_step();
+  endtask
+
+  task automatic reset_unit(int cycles);
+    reset_request = 1'b1;
+    drive_valid   = 1'b0;
+    send_q.delete();
+    model_reset();
+    rel_was_valid = 1'b0;
+    repeat (cycles) run_cycle();
+    reset_request = 1'b0;
+  endtask
+
+  // Runs until everything sent is answered and released.
+  task automatic drain(int limit);
+    int spins;
+    int saved_rsp;
+    int saved_rel;
+    saved_rsp = rsp_ready_pct;
+    saved_rel = rel_ready_pct;
+    spins = 0;
+    while ((send_q.size() != 0 || drive_valid) && spins < limit) begin
+      run_cycle();
+      spins++;
+    end
+    rsp_ready_pct = 100;
+    rel_ready_pct = 100;
+    while ((!model_idle() || release_evt.valid || response.valid) && spins < limit) begin
+      run_cycle();
+      spins++;
+    end
+    repeat (12) run_cycle();
+    check(spins < limit, "drain finished");
+    check(!release_evt.valid && !response.valid, "unit idle after drain");
+    model_final_check();
+    rsp_ready_pct = saved_rsp;
+    rel_ready_pct = saved_rel;
+  endtask
+
+  function automatic void send(int b, int n, bit g);
+    send_q.push_back('{b, n, g});
+  endfunction
+
+  function automatic void send_generation(int b, int n, bit g);
+    for (int i = 0; i < n; i++) send(b, n, g);
+  endfunction
+
+  function automatic int total_status(zam_status_e s);
+    return status_count[int'(s)];
+  endfunction
+
+  function automatic void clear_status();
+    for (int i = 0; i < 8; i++) status_count[i] = 0;
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic test_multi_participant();
+    clear_status();
+    send_generation(5, 4, 1'b0);
+    send_generation(5, 4, 1'b1);
+    send_generation(6, 7, 1'b0);
+    drain(400);
+    check(total_status(ZAM_ST_OK) == 15, "multi-participant arrivals all counted");
+  endtask
+
+  task automatic test_mismatch();
+    clear_status();
+    // Count mismatch after the target is set, then the rest of the generation
+    send(20, 3, 1'b0);
+    send(20, 2, 1'b0);
+    send(20, 3, 1'b0);
+    send(20, 3, 1'b0);
+    // Generation mismatch on an empty barrier and on a counting one
+    send(21, 2, 1'b1);
+    send(21, 2, 1'b0);
+    send(21, 2, 1'b1);
+    send(21, 2, 1'b0);
+    drain(400);
+    check(total_status(ZAM_ST_BAR_ERR) == 3, "three mismatches reported");
+    check(total_status(ZAM_ST_OK) == 5, "matching arrivals counted");
+  endtask
+
+  task automatic test_one_participant_stalled();
+    clear_status();
+    rel_ready_pct = 0;
+    idle_pct = 0;
+    // Two barriers of one row, interleaved, then one barrier back to back
+    send(8, 1, 1'b0);
+    send(9, 1, 1'b0);
+    send(8, 1, 1'b1);
+    send(9, 1, 1'b1);
+    send(8, 1, 1'b0);
+    send(9, 1, 1'b0);
+    send(12, 1, 1'b0);
+    send(12, 1, 1'b1);
+    send(12, 1, 1'b0);
+    send(12, 1, 1'b0);
+    repeat (40) run_cycle();
+    check(total_status(ZAM_ST_BAR_BUSY) == 4,
+          "third completion with both releases pending is busy");
+    check(observed[8].size() + observed[9].size() + observed[12].size() == 1,
+          "stalled channel holds a single offered release");
+    rel_ready_pct = 100;
+    drain(400);
+    check(total_status(ZAM_ST_OK) == 6, "two completions per barrier counted");
+  endtask
+
+  task automatic test_generation_wrap();
+    clear_status();
+    for (int g = 0; g < 12; g++) begin
+      send_generation(255, 2, 1'(g));
+      send_generation(254, 1, 1'(g));
+    end
+    drain(600);
+    check(total_status(ZAM_ST_OK) == 36, "generation wrap arrivals counted");
+  endtask
+
+  task automatic test_clear();
+    clear_status();
+    // Clear in the middle of a generation, then a fresh target
+    send(30, 3, 1'b0);
+    send(30, 3, 1'b0);
+    drain(200);
+    clear_id  = 30;
+    clear_now = 1'b1;
+    run_cycle();
+    send_generation(30, 2, 1'b0);
+    drain(200);
+    check(total_status(ZAM_ST_OK) == 4, "clear resets count and target");
+
+    // Clear with releases pending behind a stalled channel
+    clear_status();
+    rel_ready_pct = 0;
+    send(31, 1, 1'b0);
+    send(31, 1, 1'b1);
+    repeat (12) run_cycle();
+    clear_id  = 31;
+    clear_now = 1'b1;
+    run_cycle();
+    send(31, 1, 1'b0);
+    repeat (12) run_cycle();
+    rel_ready_pct = 100;
+    drain(200);
+    check(total_status(ZAM_ST_OK) == 3, "arrivals after a clear counted from generation 0");
+
+    // Clear in the cycle of an arrival to the same barrier
+    clear_status();
+    send(32, 2, 1'b0);
+    drain(200);
+    begin
+      int spins;
+      send(32, 2, 1'b0);
+      spins = 0;
+      while (!(arrive.valid && arrive.ready) && spins < 50) begin
+        // Raise the clear in the same cycle as the arrival handshake.
+        @(negedge clk);
+        cycle++;
+        rst_n = !reset_request;
+        if (!drive_valid && send_q.size() != 0) begin
+          int e;
+          e = alloc_entry();
+          drive_item = send_q.pop_front();
+          drive_entry = e;
+          entry_busy[e] = 1'b1;
+          drive_valid = 1'b1;
+        end
+        arrive.valid = drive_valid;
+        arrive.req = '{
+            entry: ZAM_ENTRY_W'(drive_entry),
+            barrier: ZAM_BARRIER_W'(drive_item.barrier),
+            count_minus_one: ZAM_BAR_FIELD_W'(drive_item.participants - 1),
+            generation: drive_item.generation
+        };
+        response.ready = 1'b1;
+        release_evt.ready = 1'b1;
+        ctrl = '0;
+        ctrl.barrier_clear = 1'b1;
+        ctrl.barrier_clear_id = ZAM_BARRIER_W'(32);
+        #1;
+        monitor();
+        spins++;
+      end
+    end
+    send(32, 2, 1'b0);
+    drain(200);
+    check(total_status(ZAM_ST_OK) == 3, "arrival in the clear cycle handled after the clear");
+  endtask
+
+  task automatic test_latency();
+    clear_status();
+    rel_ready_pct = 100;
+    rsp_ready_pct = 100;
+    latency_check = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      int b;
+      b = 40 + (i % 5);
+      send_generation(b, 1 + (i % 3), 1'(i / 5));
+      while (send_q.size() != 0 || drive_valid) run_cycle();
+      repeat (10) run_cycle();
+    end
+    drain(200);
+    latency_check = 1'b0;
+    check(latency_checked == 16, "every release latency measured");
+    $display("release latency at the unit: max %0d cycles over %0d releases", max_latency,
+             latency_checked);
+  endtask
+
+  task automatic test_large_count();
+    clear_status();
+    // Interleave the other barrier of the row to stress forwarding
+    for (int i = 0; i < 4096; i++) begin
+      send(0, 4096, 1'b0);
+      if (i % 64 == 0) send(1, 3, 1'(i / 192));
+    end
+    drain(20000);
+    check(total_status(ZAM_ST_OK) == 4096 + 64, "4096-participant barrier counted");
+  endtask
+
+  // RANDOM TRAFFIC
+  int rand_set[12] = '{0, 1, 2, 3, 100, 101, 128, 129, 200, 201, 254, 255};
+  int rand_n[BARRIERS];
+  bit gen_intent[BARRIERS];
+  int sent_intent[BARRIERS];
+
+  task automatic random_phase(int arrivals, bit with_reset);
+    int sent;
+    int reset_at;
+    sent = 0;
+    reset_at = with_reset ? $urandom_range(arrivals / 4, 3 * arrivals / 4) : -1;
+    for (int i = 0; i < 12; i++) begin
+      int b;
+      b = rand_set[i];
+      rand_n[b] = ($urandom_range(3) == 0) ? $urandom_range(1, 40) : $urandom_range(1, 4);
+      if (model_count[b] != 0) rand_n[b] = model_target[b];
+      gen_intent[b]  = model_gen[b];
+      sent_intent[b] = model_count[b];
+    end
+
+    while (sent < arrivals) begin
+      if (send_q.size() < 4) begin
+        int b;
+        int n;
+        bit g;
+        b = rand_set[$urandom_range(11)];
+        if (todo[b].size() == 0) begin
+          gen_intent[b]  = model_gen[b];
+          sent_intent[b] = model_count[b];
+        end
+        n = rand_n[b];
+        g = gen_intent[b];
+        if ($urandom_range(99) < 3) begin
+          // Mismatched arrival, not counted by the unit
+          if ($urandom_range(1) == 0) n = (n % 40) + 1;
+          else g = !g;
+        end else begin
+          sent_intent[b]++;
+          if (sent_intent[b] >= rand_n[b]) begin
+            sent_intent[b] = 0;
+            gen_intent[b]  = !gen_intent[b];
+          end
+        end
+        send(b, n, g);
+        sent++;
+      end
+      if ($urandom_range(999) < 6) begin
+        clear_id = rand_set[$urandom_range(11)];
+        clear_now = 1'b1;
+        gen_intent[clear_id] = 1'b0;
+        sent_intent[clear_id] = 0;
+      end
+      if (sent == reset_at) begin
+        reset_at = -1;
+        reset_unit(3);
+        expect_first_accept = 1'b1;
+        send(rand_set[0], rand_n[rand_set[0]], 1'b0);
+        for (int i = 0; i < 12; i++) begin
+          gen_intent[rand_set[i]]  = 1'b0;
+          sent_intent[rand_set[i]] = 0;
+        end
+        // The first arrival is offered in the first cycle after reset.
+        idle_pct = 0;
+        run_cycle();
+        idle_pct = 20;
+      end
+      run_cycle();
+    end
+    drain(20000);
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    ctrl = '0;
+    arrive.valid = 1'b0;
+    arrive.req = '0;
+    response.ready = 1'b0;
+    release_evt.ready = 1'b0;
+    clear_status();
+
+    reset_unit(4);
+    expect_first_accept = 1'b1;
+    send(3, 2, 1'b0);
+    run_cycle();
+    send(3, 2, 1'b0);
+    drain(200);
+
+    test_multi_participant();
+    test_mismatch();
+    test_one_participant_stalled();
+    test_generation_wrap();
+    test_clear();
+    test_latency();
+    test_large_count();
+
+    rsp_ready_pct = 70;
+    rel_ready_pct = 50;
+    idle_pct = 20;
+    random_phase(3000, 1'b1);
+    rsp_ready_pct = 40;
+    rel_ready_pct = 15;
+    idle_pct = 0;
+    random_phase(3000, 1'b0);
+    rsp_ready_pct = 100;
+    rel_ready_pct = 100;
+    idle_pct = 0;
+    random_phase(2000, 1'b1);
+
+    $display("arrivals: %0d counted, %0d busy, %0d errors; %0d releases, %0d dropped by %0d clears",
+             total_ok, total_busy, total_error, total_releases, total_dropped, total_clears);
+    $display("busy decisions inside the release window: %0d", ambiguous);
+    $display("cycles: %0d", cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "barrier test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,199 @@
+// Credit, release-pending and response rules of the barrier engine.
+module zam_barrier_chk
+  import zam_pkg::*;
+#(
+    parameter  int unsigned RSP_DEPTH = 4,
+    localparam int unsigned CREDIT_W  = $clog2(RSP_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PORTS
+    input logic                                arrive_valid,
+    input logic                                arrive_ready,
+    input zam_bar_req_t                        arrive_req,
+    input logic                                response_valid,
+    input logic                                response_ready,
+    input zam_direct_rsp_t                     response_rsp,
+    input logic                                release_valid,
+    input logic                                release_ready,
+    input zam_event_t                          release_evt,
+    input logic                                clear,
+    input logic            [ZAM_BARRIER_W-1:0] clear_id,
+    input logic                                err_valid_o,
+    input zam_err_t                            err_o,
+
+    // CREDIT AND QUEUE
+    input logic [CREDIT_W-1:0] credit_q,
+    input logic [CREDIT_W-1:0] rsp_count,
+    input logic                rsp_push_ready,
+
+    // UPDATE STAGE
+    input logic                              update_valid_q,
+    input logic                              has_target,
+    input logic        [ZAM_BAR_COUNT_W-1:0] stored_count,
+    input logic        [ZAM_BAR_COUNT_W-1:0] stored_target,
+    input logic                              counted,
+    input zam_status_e                       status,
+
+    // PER-BARRIER STATE AND RELEASE OUTPUT
+    input logic [ ZAM_BARRIERS-1:0]                   generation_q,
+    input logic [              1:0][ZAM_BARRIERS-1:0] pending_q,
+    input logic                                       out_valid_q,
+    input logic                                       out_live_q,
+    input logic [ZAM_BARRIER_W-1:0]                   out_barrier_q,
+    input logic                                       out_generation_q,
+    input logic                                       out_load,
+    input logic [ ZAM_BARRIERS-1:0]                   release_request,
+    input logic [ZAM_BARRIER_W-1:0]                   release_index
+);
+
+  // CHANNEL RULES
+  zam_handshake_chk #(
+      .WIDTH($bits(zam_bar_req_t))
+  ) u_arrive_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(arrive_valid),
+      .ready_i(arrive_ready),
+      .data_i (arrive_req)
+  );
+
+  zam_handshake_chk #(
+      .WIDTH($bits(zam_direct_rsp_t))
+  ) u_response_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(response_valid),
+      .ready_i(response_ready),
+      .data_i (response_rsp)
+  );
+
+  zam_handshake_chk #(
+      .WIDTH($bits(zam_event_t))
+  ) u_release_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(release_valid),
+      .ready_i(release_ready),
+      .data_i (release_evt)
+  );
+
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !arrive_ready && !response_valid && !release_valid);
+
+  // CREDIT
+  // Ready drops only when every queue row is claimed.
+  a_credit_balance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(credit_q) + 32'(update_valid_q) + 32'(rsp_count) == RSP_DEPTH);
+
+  a_ready_only_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !arrive_ready |-> credit_q == '0);
+
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_q |-> rsp_push_ready);
+
+  // STORED STATE
+  // A barrier with a target holds between one and target minus one arrivals.
+  a_stored_sane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_q && has_target |-> stored_count != '0 && stored_count < stored_target
+          && stored_target <= {1'b1, {ZAM_BAR_FIELD_W{1'b0}}});
+
+  a_counted_is_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_q |-> counted == (status == ZAM_ST_OK));
+
+  a_response_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      response_valid && response_rsp.status != ZAM_ST_OK |-> response_rsp.data == '0);
+
+  a_response_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      response_valid |-> response_rsp.status inside {ZAM_ST_OK, ZAM_ST_BAR_ERR, ZAM_ST_BAR_BUSY});
+
+  // RELEASE ORDER
+  // The current generation's bit can be set only with the other one, because
+  // the older release leaves first.
+  a_pending_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (((pending_q[1] & generation_q) | (pending_q[0] & ~generation_q))
+          & ~(pending_q[0] & pending_q[1])) == '0);
+
+  a_live_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q && out_live_q |-> pending_q[out_generation_q][out_barrier_q]);
+
+  a_older_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q && out_live_q && pending_q[0][out_barrier_q] && pending_q[1][out_barrier_q]
+          |-> out_generation_q == generation_q[out_barrier_q]);
+
+  a_no_second_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_load && out_valid_q && (|release_request) |-> release_index != out_barrier_q);
+
+  a_no_load_on_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_load && clear && (|release_request) |-> release_index != clear_id);
+
+  a_release_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid |-> release_evt.kind == ZAM_EVT_RELEASE && release_evt.src_id == '0
+          && release_evt.txn_id == '0 && release_evt.line_addr == '0 && release_evt.reason == ZAM_WAKE_WRITE);
+
+  // A live release with the channel ready leaves in the next cycle.
+  a_release_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (|(pending_q[0] | pending_q[1])) && !out_valid_q && !clear |=> out_valid_q);
+
+  // ERRORS
+  a_err_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_valid_o |-> err_o.kind == ZAM_ERR_BARRIER && err_o.line_addr < ZAM_LINE_ADDR_W'(ZAM_BARRIERS)
+          && err_o.word == '0 && err_o.syndrome == '0);
+
+  a_err_follows_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_q && status == ZAM_ST_BAR_ERR |=> err_valid_o);
+
+endmodule
+
+bind zam_barrier zam_barrier_chk #(
+    .RSP_DEPTH(RSP_DEPTH)
+) u_zam_barrier_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .arrive_valid    (arrive.valid),
+    .arrive_ready    (arrive.ready),
+    .arrive_req      (arrive.req),
+    .response_valid  (response.valid),
+    .response_ready  (response.ready),
+    .response_rsp    (response.rsp),
+    .release_valid   (release_evt.valid),
+    .release_ready   (release_evt.ready),
+    .release_evt     (release_evt.evt),
+    .clear           (ctrl_i.barrier_clear),
+    .clear_id        (ctrl_i.barrier_clear_id),
+    .err_valid_o     (err_valid_o),
+    .err_o           (err_o),
+    .credit_q        (credit_q),
+    .rsp_count       (u_rsp_queue.count_o),
+    .rsp_push_ready  (rsp_push_ready),
+    .update_valid_q  (update_valid_q),
+    .has_target      (has_target),
+    .stored_count    (stored.count),
+    .stored_target   (stored.target),
+    .counted         (counted),
+    .status          (status),
+    .generation_q    (generation_q),
+    .pending_q       (pending_q),
+    .out_valid_q     (out_valid_q),
+    .out_live_q      (out_live_q),
+    .out_barrier_q   (out_barrier_q),
+    .out_generation_q(out_generation_q),
+    .out_load        (out_load),
+    .release_request (release_request),
+    .release_index   (release_index)
+);
