@@ -9,11 +9,11 @@ MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
 UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test model clean
+.PHONY: all ci lint elab test mutants model clean
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # LINT
 # The macro models stand in for the ASAP7 register files, which have no
@@ -38,6 +38,12 @@ elab:
 test:
 	@mkdir -p $(BUILD)/test
 	@bash dv/run_all.sh $(BUILD)/test $(UNIT_TESTS)
+
+# MUTANTS
+# Only the units listed in ci_units.txt, whose own tests pass, run in CI.
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	bash dv/mutants/run.sh $(BUILD)/mutants $$(cat dv/mutants/ci_units.txt)
 
 # PROTOCOL MODEL, OUTSIDE CI
 model:
