@@ -47,7 +47,7 @@ mutants:
 
 # PROTOCOL MODEL, OUTSIDE CI
 model:
-	bash dv/protocol/run.sh $(BUILD)/model
+	bash dv/protocol/run.sh $(BUILD)/protocol
 
 clean:
 	rm -rf $(BUILD)

@@ -384,7 +384,16 @@ The home node may send a recall for a line only after the unit has received the 
 * **Written back**, when the unit held the line or had a write-back of it unacknowledged at acceptance. The answer comes after the write-back's acknowledge. A recall that crosses a write-back already on its way is answered after that write-back's acknowledge and causes no second write-back.
 * **Not present**, when the unit neither held the line nor had a write-back of it unacknowledged. This answer is given at once, without waiting for any fill.
 
-From the acceptance of a recall until its response has been accepted, the unit sends no ReadUnique for the line, whatever the answer. This keeps a new fill from overtaking the response.
+From the cycle after the acceptance of a recall until its response has been accepted, the unit sends no ReadUnique for the line, whatever the answer and for whichever of its requests. This keeps a new fill from overtaking the response. A ReadUnique accepted on ``lrq`` in the same cycle as the recall counts as sent before it.
+
+The answers mean:
+
+* After a "written back" handshake the unit holds no copy of the line and has no ReadUnique of it outstanding, so the home node may grant the line elsewhere at once.
+* "Not present" means the unit held no copy and had no write-back pending when it accepted the recall. A ReadUnique of the line that the home node accepted after sending the recall may still be filling. The home node treats that fill as a new acquisition and recalls again after it completes if it needs the line.
+* An acknowledge of the line's write-back in the same cycle as the recall's acceptance makes the answer "written back".
+* A recall answered "not present" keeps that answer even if the unit later fills and writes the line back before the response handshake.
+
+The unit accepts a recall whenever one of its four recall entries is free, whatever the state of the line. It never holds ``lrd`` or ``lwa`` ready low because of a recall, and the LLC must never hold a ReadUnique or an acknowledge waiting for a recall response. The home node may hold a ReadUnique on ``lrq`` while it takes a line back from another agent.
 
 For a held line the unit stops issuing new operations to it, lets the ones in flight finish, reads the line out and writes it back. The recall wakes every watcher of the line with reason RECALL. Requests to the line that are still queued stay queued. Once the response has been accepted, the unit reads the line again and finishes them, in acceptance order, on the data the new fill returns. Another agent may have changed the line in between.
 
