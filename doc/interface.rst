@@ -618,7 +618,7 @@ The APB4 slave has zero wait states (``pready_o`` is high whenever the unit is o
 
 Performance counters wrap at 2\ :sup:`32`.
 
-ECC injection flips bit ``BIT`` (and, with ``DOUBLE``, also bit ``BIT`` + 1 modulo 72) of the 72-bit code word in the next bank write of the read-modify-write pipeline. Every pass writes its word back at the write stage, whatever its operation and status, so the flip lands in the word of the next pass to reach that stage (for a merged group, the group's word after the whole group). Fills and readouts never carry it. Tests arm the injection while the unit is idle, so the carrier is known. Bits 63:0 are data and 71:64 check bits. ``ARM`` reads as 1 until that write has happened. The next read of the word then sees a single-bit error (corrected) or a double-bit error.
+ECC injection flips bit ``BIT`` (and, with ``DOUBLE``, also bit ``BIT`` + 1 modulo 72) of the 72-bit code word in the next bank write of the read-modify-write pipeline. Every pass with status OK writes its word back at the write stage, whatever its operation, so the flip lands in the word of the next such pass (for a merged group, the group's word after the whole group). Fills and readouts never carry it. Tests arm the injection while the unit is idle, so the carrier is known. Bits 63:0 are data and 71:64 check bits. ``ARM`` reads as 1 until that write has happened. The next read of the word then sees a single-bit error (corrected) or a double-bit error.
 
 Targets and how they are measured
 =================================

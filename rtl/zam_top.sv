@@ -124,11 +124,12 @@ module zam_top
   zam_evt_if wake_bus ();
 
   // CONTROL, ERRORS AND COUNTERS
-  localparam int unsigned ERR_SOURCES = 4;
+  localparam int unsigned ERR_SOURCES = 5;
   localparam int unsigned ERR_INGRESS = 0;
   localparam int unsigned ERR_LINE_BUFFER = 1;
   localparam int unsigned ERR_BARRIER = 2;
   localparam int unsigned ERR_WATCH = 3;
+  localparam int unsigned ERR_FILL = 4;
   localparam int unsigned PERF_SOURCES = 4;
 
   zam_ctrl_t                         ctrl;
@@ -192,6 +193,32 @@ module zam_top
   assign recall_bank_unused = (^recall_bank_bus.fill_ready) ^ (^recall_bank_bus.read_ready)
       ^ (^recall_bank_bus.data_valid) ^ (^recall_bank_bus.data_slot) ^ (^recall_bank_bus.data)
       ^ (^recall_bank_bus.data_poison);
+
+  // POISONED FILLS
+  // A fill with a poisoned beat is logged once, when its last beat makes the
+  // line held.
+  logic     fill_poison_q;
+  zam_err_t fill_poison_err_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fill_poison_q <= 1'b0;
+    end else begin
+      fill_poison_q <= residency_bus.held_valid && |residency_bus.held_poison;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_poison_err_q <= '{
+        kind: ZAM_ERR_POISON,
+        line_addr: {dir_bus.tag[residency_bus.held_slot], residency_bus.held_slot[ZAM_SLOT_W-1-:ZAM_SET_W]},
+        word: residency_bus.held_poison[0] ? ZAM_WORD_IDX_W'(0) : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT),
+        syndrome: '0
+    };
+  end
+
+  assign err_valid[ERR_FILL] = fill_poison_q;
+  assign err[ERR_FILL] = fill_poison_err_q;
 
   // WATCH TABLE
   /* verilator lint_off UNUSEDSIGNAL */

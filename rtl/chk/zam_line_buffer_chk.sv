@@ -1,0 +1,331 @@
+// Pipeline, bank port and residency invariants of the atomic line buffer.
+module zam_line_buffer_chk
+  import zam_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PASSES
+    input logic             pass_valid_i,
+    input zam_pass_t        pass_i,
+    input logic             bubble_i,
+    input logic             result_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The result payload is checked by the testbench, only its tags here.
+    input zam_pass_result_t result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic             retire_valid_i,
+    input zam_slot_t        retire_slot_i,
+    input logic             pass_write_i,
+    input logic             fp_out_valid_i,
+
+    // DIRECTORY
+    input zam_slot_state_e [ZAM_SLOTS-1:0] state_i,
+    input logic                            alloc_valid_i,
+    input zam_slot_t                       alloc_slot_i,
+    input zam_line_addr_t                  alloc_line_addr_i,
+    input logic            [ ZAM_WAYS-1:0] lookup_way_hit_i,
+    input logic                            readout_done_valid_i,
+    input zam_slot_t                       readout_done_slot_i,
+    input logic                            release_valid_i,
+    input zam_slot_t                       release_slot_i,
+
+    // BANK PORTS
+    input logic      [ZAM_WORDS-1:0] fill_valid_i,
+    input zam_slot_t [ZAM_WORDS-1:0] fill_slot_i,
+    input logic      [ZAM_WORDS-1:0] fill_ready_i,
+    input logic      [ZAM_WORDS-1:0] read_valid_i,
+    input zam_slot_t [ZAM_WORDS-1:0] read_slot_i,
+    input logic      [ZAM_WORDS-1:0] read_ready_i,
+    input logic      [ZAM_WORDS-1:0] data_valid_i,
+    input logic      [ZAM_WORDS-1:0] recall_fill_valid_i,
+    input logic      [ZAM_WORDS-1:0] recall_read_valid_i,
+    input zam_slot_t [ZAM_WORDS-1:0] recall_read_slot_i,
+    input logic      [ZAM_WORDS-1:0] recall_read_ready_i,
+    input logic      [ZAM_WORDS-1:0] recall_data_valid_i,
+
+    // WATCH
+    input logic                             arm_valid_i,
+    input logic                             armed_i,
+    input zam_slot_t                        arm_slot_i,
+    input logic                             wake_valid_i,
+    input zam_slot_t                        wake_slot_i,
+    input zam_wake_reason_e                 wake_reason_i,
+    input logic             [ZAM_SLOTS-1:0] wake_pending_i,
+    input logic             [ZAM_SLOTS-1:0] wake_recall_i,
+
+    // CONTROL AND REPORTS
+    input logic inject_valid_i,
+    input logic inject_done_i,
+    input logic err_valid_i
+);
+
+  localparam int unsigned COUNT_W = $clog2(ZAM_STAGE_WRITE + 2);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // PASS HISTORY
+  // Cleared by reset, because passes in flight at a reset are dropped.
+  logic      [ZAM_STAGE_WRITE-1:0] valid_history_q;
+  zam_pass_t                       pass_history_q  [ZAM_STAGE_WRITE];
+  logic      [ZAM_STAGE_WRITE-1:0] fp_history_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      valid_history_q <= '0;
+      fp_history_q <= '0;
+    end else begin
+      valid_history_q <= {valid_history_q[ZAM_STAGE_WRITE-2:0], pass_valid_i};
+      fp_history_q <= {
+        fp_history_q[ZAM_STAGE_WRITE-2:0], pass_valid_i && pass_i.op_class == ZAM_CL_FP
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pass_history_q[0] <= pass_i;
+    for (int stage = 1; stage < ZAM_STAGE_WRITE; stage++) begin
+      pass_history_q[stage] <= pass_history_q[stage-1];
+    end
+  end
+
+  logic      write_stage_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the tags of the delayed pass are compared.
+  zam_pass_t write_stage_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign write_stage_valid = valid_history_q[ZAM_STAGE_WRITE-1];
+  assign write_stage_pass  = pass_history_q[ZAM_STAGE_WRITE-1];
+
+  // PASSES IN FLIGHT PER SLOT
+  // Counted from the pass handshake to its retire, independent of the RTL stages.
+  logic [ZAM_SLOTS-1:0][COUNT_W-1:0] in_flight_q;
+  logic [ZAM_SLOTS-1:0]              busy;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        in_flight_q[slot] <= in_flight_q[slot]
+            + COUNT_W'(pass_valid_i && int'(pass_i.slot) == slot)
+            - COUNT_W'(retire_valid_i && int'(retire_slot_i) == slot);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      busy[slot] = in_flight_q[slot] != '0 || (pass_valid_i && int'(pass_i.slot) == slot);
+    end
+  end
+
+  // VICTIM READOUT PENDING PER SLOT
+  logic [ZAM_SLOTS-1:0] readout_pending_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      readout_pending_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        readout_pending_q[alloc_slot_i] <= state_i[alloc_slot_i] != ZAM_SLOT_INVALID;
+      end
+      if (readout_done_valid_i) begin
+        readout_pending_q[readout_done_slot_i] <= 1'b0;
+      end
+      if (release_valid_i) begin
+        readout_pending_q[release_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  // WRITE STAGE AT ONE DEPTH
+  a_result_latency :
+  assert property (result_valid_i == write_stage_valid);
+
+  a_result_head :
+  assert property (result_valid_i |-> result_i.head == write_stage_pass.head
+                   && result_i.members == write_stage_pass.members);
+
+  a_retire_with_result :
+  assert property (retire_valid_i == result_valid_i
+                   && (!retire_valid_i || retire_slot_i == write_stage_pass.slot));
+
+  a_pass_write_at_write_stage :
+  assert property (pass_write_i |-> write_stage_valid);
+
+  a_fp_result_at_write_stage :
+  assert property (fp_out_valid_i == fp_history_q[ZAM_STAGE_WRITE-1]);
+
+  a_result_status :
+  assert property (result_valid_i |-> result_i.status inside {ZAM_ST_OK, ZAM_ST_POISON,
+                                                              ZAM_ST_ECC, ZAM_ST_NOT_ARMED});
+
+  a_not_armed_only_wait :
+  assert property (result_valid_i && result_i.status == ZAM_ST_NOT_ARMED
+                   |-> write_stage_pass.op_class == ZAM_CL_WAIT);
+
+  // BANK PORTS AND PASSES IN FLIGHT
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_bank
+    a_no_fill_in_flight :
+    assert property (fill_valid_i[bank] && fill_ready_i[bank] |-> !busy[fill_slot_i[bank]]);
+
+    a_no_fill_before_readout :
+    assert property (fill_valid_i[bank] && fill_ready_i[bank]
+                     |-> !readout_pending_q[fill_slot_i[bank]]);
+
+    a_no_readout_in_flight :
+    assert property (read_valid_i[bank] && read_ready_i[bank] |-> !busy[read_slot_i[bank]]);
+
+    a_no_recall_readout_in_flight :
+    assert property (recall_read_valid_i[bank] && recall_read_ready_i[bank]
+                     |-> !busy[recall_read_slot_i[bank]]);
+
+    a_readout_data_latency :
+    assert property (data_valid_i[bank] == $past(read_valid_i[bank] && read_ready_i[bank], 2));
+
+    a_recall_data_latency :
+    assert property (recall_data_valid_i[bank] == $past(
+        recall_read_valid_i[bank] && recall_read_ready_i[bank], 2
+    ));
+
+    a_recall_first :
+    assert property (recall_read_valid_i[bank] && recall_read_ready_i[bank]
+                     |-> !read_ready_i[bank]);
+  end
+
+  a_recall_port_no_fill :
+  assert property (recall_fill_valid_i == '0);
+
+  // RESET
+  a_ready_low_in_reset :
+  assert property (@(posedge clk_i) disable iff (1'b0)
+                   !rst_ni |-> fill_ready_i == '0 && read_ready_i == '0
+                               && recall_read_ready_i == '0);
+
+  a_outputs_known :
+  assert property (!$isunknown(
+      {
+        result_valid_i,
+        retire_valid_i,
+        bubble_i,
+        fill_ready_i,
+        read_ready_i,
+        recall_read_ready_i,
+        data_valid_i,
+        recall_data_valid_i,
+        arm_valid_i,
+        wake_valid_i,
+        inject_done_i,
+        err_valid_i
+      }
+  ));
+
+  // INPUT RULES OF THE TRACKER AND ENGINES
+  logic [ZAM_FP_ISSUE_GAP-1:1] fp_recent;
+
+  for (genvar distance = 1; distance < ZAM_FP_ISSUE_GAP; distance++) begin : g_gap
+    assign fp_recent[distance] = fp_history_q[distance-1]
+        && pass_history_q[distance-1].slot == pass_i.slot;
+  end
+
+  a_fp_issue_gap :
+  assert property (pass_valid_i |-> fp_recent == '0);
+
+  // A recall may drain the slot in the cycle its last pass is issued.
+  a_pass_on_valid_slot :
+  assert property (pass_valid_i
+                   |-> state_i[pass_i.slot] inside {ZAM_SLOT_VALID, ZAM_SLOT_DRAINING});
+
+  a_pair_is_aligned_compare :
+  assert property (pass_valid_i && pass_i.size == ZAM_SIZE_16
+                   |-> pass_i.op_class == ZAM_CL_CMP && !pass_i.word[0]
+                       && pass_i.byte_offset == '0);
+
+  a_alloc_not_busy :
+  assert property (alloc_valid_i |-> !busy[alloc_slot_i]
+                   && state_i[alloc_slot_i] inside {ZAM_SLOT_INVALID, ZAM_SLOT_VALID});
+
+  a_alloc_in_set :
+  assert property (alloc_valid_i |-> alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W] == zam_set_of(
+      alloc_line_addr_i
+  ));
+
+  a_lookup_unique :
+  assert property ($onehot0(lookup_way_hit_i));
+
+  // WATCH
+  a_arm_only_wait :
+  assert property (arm_valid_i |-> write_stage_valid
+                   && write_stage_pass.op_class == ZAM_CL_WAIT && arm_slot_i == write_stage_pass.slot);
+
+  // Only a recall drain can leave passes in flight behind a pending leave wake.
+  a_arm_after_eviction :
+  assert property (arm_valid_i && armed_i && wake_pending_i[arm_slot_i]
+                   |-> wake_recall_i[arm_slot_i]);
+
+  a_leave_wake_after_passes :
+  assert property (wake_valid_i && wake_reason_i != ZAM_WAKE_WRITE |-> !busy[wake_slot_i]);
+
+  a_write_wake_at_write_stage :
+  assert property (wake_valid_i && wake_reason_i == ZAM_WAKE_WRITE
+                   |-> write_stage_valid && wake_slot_i == write_stage_pass.slot);
+
+  // ERROR INJECTION
+  a_inject_done_pulse :
+  assert property (inject_done_i |=> !inject_done_i);
+
+  a_inject_done_armed :
+  assert property (inject_done_i |-> $past(inject_valid_i && pass_write_i));
+
+endmodule
+
+bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .pass_valid_i        (pass.valid),
+    .pass_i              (pass.pass),
+    .bubble_i            (pass.bubble),
+    .result_valid_i      (result.valid),
+    .result_i            (result.result),
+    .retire_valid_i      (pass.retire_valid),
+    .retire_slot_i       (pass.retire_slot),
+    .pass_write_i        (wr_valid),
+    .fp_out_valid_i      (u_rmw.fp_out_valid),
+    .state_i             (dir.state),
+    .alloc_valid_i       (dir.alloc_valid),
+    .alloc_slot_i        (dir.alloc_slot),
+    .alloc_line_addr_i   (dir.alloc_line_addr),
+    .lookup_way_hit_i    (u_directory.way_hit),
+    .readout_done_valid_i(residency.readout_done_valid),
+    .readout_done_slot_i (residency.readout_done_slot),
+    .release_valid_i     (residency.release_valid),
+    .release_slot_i      (residency.release_slot),
+    .fill_valid_i        (bank.fill_valid),
+    .fill_slot_i         (bank.fill_slot),
+    .fill_ready_i        (bank.fill_ready),
+    .read_valid_i        (bank.read_valid),
+    .read_slot_i         (bank.read_slot),
+    .read_ready_i        (bank.read_ready),
+    .data_valid_i        (bank.data_valid),
+    .recall_fill_valid_i (recall_bank.fill_valid),
+    .recall_read_valid_i (recall_bank.read_valid),
+    .recall_read_slot_i  (recall_bank.read_slot),
+    .recall_read_ready_i (recall_bank.read_ready),
+    .recall_data_valid_i (recall_bank.data_valid),
+    .arm_valid_i         (watch.arm_valid),
+    .armed_i             (watch.armed),
+    .arm_slot_i          (watch.arm.slot),
+    .wake_valid_i        (watch.wake_valid),
+    .wake_slot_i         (watch.wake_slot),
+    .wake_reason_i       (watch.wake_reason),
+    .wake_pending_i      (u_wake.pending_q),
+    .wake_recall_i       (u_wake.recall_q),
+    .inject_valid_i      (ctrl_i.inject_valid),
+    .inject_done_i       (inject_done_o),
+    .err_valid_i         (err_valid_o)
+);

@@ -1,0 +1,201 @@
+// Line directory with tags, slot states, beat poison, tree pLRU and victim readout tracking.
+module zam_lb_directory
+  import zam_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // LOOKUP
+    input  zam_line_addr_t lookup_line_addr_i,
+    output logic           lookup_hit_o,
+    output zam_slot_t      lookup_slot_o,
+
+    // ALLOCATION AND TOUCH
+    input logic           alloc_valid_i,
+    input zam_slot_t      alloc_slot_i,
+    input zam_line_addr_t alloc_line_addr_i,
+    input logic           touch_valid_i,
+    input zam_slot_t      touch_slot_i,
+
+    // RESIDENCY
+    input logic                      filling_valid_i,
+    input zam_slot_t                 filling_slot_i,
+    input logic                      held_valid_i,
+    input zam_slot_t                 held_slot_i,
+    input logic      [ZAM_BEATS-1:0] held_poison_i,
+    input logic                      ready_valid_i,
+    input zam_slot_t                 ready_slot_i,
+    input logic                      readout_done_valid_i,
+    input zam_slot_t                 readout_done_slot_i,
+    input logic                      drain_valid_i,
+    input zam_slot_t                 drain_slot_i,
+    input logic                      release_valid_i,
+    input zam_slot_t                 release_slot_i,
+    input logic                      release_refill_i,
+
+    // DOUBLE-BIT ERROR FOUND BY A PASS
+    input logic                      ecc_poison_valid_i,
+    input zam_slot_t                 ecc_poison_slot_i,
+    input logic      [ZAM_BEATS-1:0] ecc_poison_beats_i,
+
+    // STATE
+    output zam_slot_state_e [ZAM_SLOTS-1:0]                 state_o,
+    output zam_tag_t        [ZAM_SLOTS-1:0]                 tag_o,
+    output logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_o,
+    output logic            [ ZAM_SETS-1:0][ZAM_PLRU_W-1:0] plru_o,
+    output logic            [ZAM_SLOTS-1:0]                 readout_wait_o,
+
+    // A LINE LEFT ON ALLOCATION
+    output logic      evict_valid_o,
+    output zam_slot_t evict_slot_o
+);
+
+  zam_slot_state_e [ZAM_SLOTS-1:0]                 state_q;
+  zam_slot_state_e [ZAM_SLOTS-1:0]                 state_d;
+  zam_tag_t        [ZAM_SLOTS-1:0]                 tag_q;
+  logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_q;
+  logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_d;
+  logic            [ZAM_SLOTS-1:0]                 readout_wait_q;
+  logic            [ZAM_SLOTS-1:0]                 readout_wait_d;
+  logic            [ ZAM_SETS-1:0][ZAM_PLRU_W-1:0] plru_q;
+  logic            [ ZAM_SETS-1:0][ZAM_PLRU_W-1:0] plru_d;
+
+  // Node 0 is the root, nodes 1 and 2 split ways 0-3 and 4-7, nodes 3 to 6
+  // split the pairs. A set bit sends the victim search to the upper half.
+  function automatic logic [ZAM_PLRU_W-1:0] plru_touch(input logic [ZAM_PLRU_W-1:0] tree,
+                                                       input logic [ZAM_WAY_W-1:0] way);
+    logic [ZAM_PLRU_W-1:0] next;
+    next = tree;
+    next[0] = ~way[2];
+    next[1+way[2]] = ~way[1];
+    next[3+way[2:1]] = ~way[0];
+    return next;
+  endfunction
+
+  // LOOKUP
+  logic     [ZAM_SET_W-1:0] lookup_set;
+  zam_tag_t                 lookup_tag;
+  logic     [ ZAM_WAYS-1:0] way_hit;
+  logic     [ZAM_WAY_W-1:0] hit_way;
+
+  assign lookup_set = zam_set_of(lookup_line_addr_i);
+  assign lookup_tag = zam_tag_of(lookup_line_addr_i);
+
+  for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_way
+    zam_slot_t slot;
+    assign slot = {lookup_set, ZAM_WAY_W'(way)};
+    assign way_hit[way] = (state_q[slot] inside {ZAM_SLOT_NEED_FILL, ZAM_SLOT_FILLING,
+                                                 ZAM_SLOT_VALID, ZAM_SLOT_DRAINING})
+                          && tag_q[slot] == lookup_tag;
+  end
+
+  zam_find_first #(
+      .N(ZAM_WAYS)
+  ) u_hit_way (
+      .in_i   (way_hit),
+      .index_o(hit_way),
+      .found_o(lookup_hit_o)
+  );
+
+  assign lookup_slot_o = {lookup_set, hit_way};
+
+  // EVICTION
+  assign evict_valid_o = alloc_valid_i && state_q[alloc_slot_i] != ZAM_SLOT_INVALID;
+  assign evict_slot_o  = alloc_slot_i;
+
+  // SLOT STATE
+  // At most one residency event reaches a slot in a cycle; the order below
+  // only settles overlaps that the engines never produce.
+  always_comb begin
+    state_d = state_q;
+    poison_d = poison_q;
+    readout_wait_d = readout_wait_q;
+
+    if (alloc_valid_i) begin
+      state_d[alloc_slot_i] = ZAM_SLOT_NEED_FILL;
+      poison_d[alloc_slot_i] = '0;
+      readout_wait_d[alloc_slot_i] = state_q[alloc_slot_i] != ZAM_SLOT_INVALID;
+    end
+
+    if (readout_done_valid_i) begin
+      readout_wait_d[readout_done_slot_i] = 1'b0;
+    end
+
+    if (filling_valid_i) begin
+      state_d[filling_slot_i] = ZAM_SLOT_FILLING;
+    end
+
+    if (held_valid_i) begin
+      poison_d[held_slot_i] = held_poison_i;
+    end
+
+    if (ready_valid_i) begin
+      state_d[ready_slot_i] = ZAM_SLOT_VALID;
+    end
+
+    if (drain_valid_i) begin
+      state_d[drain_slot_i] = ZAM_SLOT_DRAINING;
+    end
+
+    if (release_valid_i) begin
+      state_d[release_slot_i] = release_refill_i ? ZAM_SLOT_NEED_FILL : ZAM_SLOT_INVALID;
+      poison_d[release_slot_i] = '0;
+      readout_wait_d[release_slot_i] = 1'b0;
+    end
+
+    if (ecc_poison_valid_i) begin
+      poison_d[ecc_poison_slot_i] = poison_d[ecc_poison_slot_i] | ecc_poison_beats_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= {ZAM_SLOTS{ZAM_SLOT_INVALID}};
+      poison_q <= '0;
+      readout_wait_q <= '0;
+    end else begin
+      state_q <= state_d;
+      poison_q <= poison_d;
+      readout_wait_q <= readout_wait_d;
+    end
+  end
+
+  // TAGS
+  // Tags are qualified by the slot state and need no reset.
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      tag_q[alloc_slot_i] <= zam_tag_of(alloc_line_addr_i);
+    end
+  end
+
+  // PLRU
+  // An allocation and an issue can touch one set in the same cycle; the issue
+  // is applied last.
+  always_comb begin
+    plru_d = plru_q;
+    if (alloc_valid_i) begin
+      plru_d[alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]] =
+          plru_touch(plru_d[alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]], alloc_slot_i[ZAM_WAY_W-1:0]);
+    end
+    if (touch_valid_i) begin
+      plru_d[touch_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]] =
+          plru_touch(plru_d[touch_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]], touch_slot_i[ZAM_WAY_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      plru_q <= '0;
+    end else begin
+      plru_q <= plru_d;
+    end
+  end
+
+  // OUTPUTS
+  assign state_o = state_q;
+  assign tag_o = tag_q;
+  assign poison_o = poison_q;
+  assign plru_o = plru_q;
+  assign readout_wait_o = readout_wait_q;
+
+endmodule
