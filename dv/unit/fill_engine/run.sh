@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# Builds and runs the fill engine unit test in the build folder given.
+set -euo pipefail
+build=${1:?build folder}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+export TMPDIR=/tmp
+mkdir -p "$build"
+cd "$build"
+
+verilator --binary --timing --assert -j 0 \
+  -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-INITIALDLY \
+  -Wno-UNOPTFLAT \
+  --x-initial unique --x-assign unique \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  --top-module tb_fill_engine --Mdir obj_fill_engine -o tb_fill_engine \
+  "$root/rtl/zam_pkg.sv" \
+  "$root/rtl/zam_victim_if.sv" "$root/rtl/zam_dir_if.sv" \
+  "$root/rtl/zam_bank_if.sv" "$root/rtl/zam_residency_if.sv" \
+  "$root/rtl/lib/zam_prio_arb.sv" "$root/rtl/lib/zam_find_first.sv" \
+  "$root/rtl/lib/zam_rr_arb.sv" "$root/rtl/lib/zam_fifo.sv" \
+  "$root/rtl/zam_fill_age.sv" "$root/rtl/zam_fill_victim.sv" "$root/rtl/zam_fill_table.sv" \
+  "$root/rtl/zam_fill_mshr.sv" "$root/rtl/zam_fill_stage.sv" \
+  "$root/rtl/zam_fill_wb_stage.sv" "$root/rtl/zam_fill_wb_lanes.sv" \
+  "$root/rtl/zam_fill_engine.sv" \
+  "$root/rtl/chk/zam_handshake_chk.sv" "$root/rtl/chk/zam_fifo_chk.sv" \
+  "$root/rtl/chk/zam_rr_arb_chk.sv" "$root/rtl/chk/zam_fill_engine_chk.sv" \
+  "$root/dv/unit/fill_engine/tb_fill_engine.sv" > build.log 2>&1 || {
+  tail -n 40 build.log
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+total_pass=0
+total_fail=0
+for seed in 1 2 3; do
+  set +e
+  ./obj_fill_engine/tb_fill_engine +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed \
+    > "run_$seed.log" 2>&1
+  status=$?
+  set -e
+  grep -vE '^- ' "run_$seed.log" | grep -E 'miss stream|grants|FAIL|Assertion|passed' | sed "s/^/seed $seed: /" || true
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "run_$seed.log" | tail -n 1 || true)
+  if [ -z "$line" ]; then
+    tail -n 20 "run_$seed.log"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
+  pass=$(cut -d' ' -f1 <<< "$line")
+  fail=$(cut -d' ' -f3 <<< "$line")
+  total_pass=$((total_pass + pass))
+  total_fail=$((total_fail + fail))
+  if [ "$status" -ne 0 ] && [ "$fail" -eq 0 ]; then
+    total_fail=$((total_fail + 1))
+  fi
+done
+echo "$total_pass passed, $total_fail failed"
+[ "$total_fail" -eq 0 ]

@@ -1,0 +1,1328 @@
+module tb_fill_engine #(
+    parameter int FILL_BUFFERS = 16,
+    parameter int WB_BUFFERS   = 8
+);
+  import zam_pkg::*;
+
+  localparam int FillLatency = 40;
+  localparam int AckLatency = 20;
+  localparam int TableReserve = ZAM_RECALLS;  // entries the engine keeps for recall write-backs
+  localparam int MeasurePeriod = 41;  // one MSHR round trip at full rate
+
+  typedef logic [ZAM_WORDS*ZAM_WORD_W-1:0] line_data_t;
+
+  // KNOBS OF A PHASE
+  typedef struct {
+    int request_percent;
+    int outstanding_limit;
+    int set_count;            // sets new lines fall into, 0 for all
+    bit sequential_sets;      // new lines take the sets in turn
+    int pool_size;            // lines drawn from a small pool, 0 for fresh random lines
+    int lrq_ready_percent;
+    int lane_gap_percent;
+    int fill_extra_delay;
+    int beat_gap;
+    int lwr_ready_percent;
+    int fill_port_percent;
+    int read_port_percent;
+    int poison_percent;
+    int double_percent;
+    int recall_percent;
+    int busy_max;
+    int random_busy_percent;
+    bit exact_timing;         // 40-cycle fills, lane by cycle parity
+    bit check_reuse;
+  } knobs_t;
+
+  // LLC REQUEST RECORD
+  typedef struct {
+    bit                   valid;
+    zam_slot_t            slot;
+    zam_line_addr_t       line;
+    line_data_t           data;
+    logic [ZAM_BEATS-1:0] poison;
+    int                   lane;
+    bit                   first_taken;
+  } request_t;
+
+  typedef struct {
+    int due;
+    int tag;
+    bit beat;
+  } beat_item_t;
+
+  // EXPECTED WRITE-BACK
+  typedef struct {
+    line_data_t data;
+    logic [ZAM_BEATS-1:0] poison;
+    int tag;  // known at once for recalls, learned at the first beat otherwise
+    bit received;
+  } write_back_t;
+
+  typedef struct {
+    int due;
+    int tag;
+  } ack_item_t;
+
+  typedef enum int {
+    RC_IDLE,
+    RC_PRESENT,
+    RC_WAIT_ACK,
+    RC_RELEASE_WAIT,
+    RC_REFILL,
+    RC_HOLD,
+    RC_BLOCK_ONLY
+  } recall_state_e;
+
+  typedef struct {
+    recall_state_e        state;
+    zam_slot_t            slot;
+    zam_line_addr_t       line;
+    int                   tag;
+    int                   countdown;
+    int                   start;
+    line_data_t           data;
+    logic [ZAM_BEATS-1:0] poison;
+  } recall_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  zam_victim_if victim_if ();
+  zam_dir_if dir_if ();
+  zam_bank_if bank_if ();
+  zam_residency_if res_if ();
+
+  logic [ZAM_SLOTS-1:0] slot_watched;
+  logic lrq_valid;
+  logic lrq_ready;
+  logic [ZAM_LINE_ADDR_W-1:0] lrq_addr;
+  logic [ZAM_MSHR_W-1:0] lrq_tag;
+  logic [1:0] lrd_valid;
+  logic [1:0] lrd_ready;
+  logic [1:0][ZAM_MSHR_W-1:0] lrd_tag;
+  logic [1:0] lrd_beat;
+  logic [1:0][ZAM_BEAT_W-1:0] lrd_data;
+  logic [1:0] lrd_poison;
+  logic [1:0] lwr_valid;
+  logic [1:0] lwr_ready;
+  logic [1:0][ZAM_LINE_ADDR_W-1:0] lwr_addr;
+  logic [1:0][ZAM_WB_TAG_W-1:0] lwr_tag;
+  logic [1:0] lwr_beat;
+  logic [1:0][ZAM_BEAT_W-1:0] lwr_data;
+  logic [1:0] lwr_poison;
+  logic lwa_valid;
+  logic lwa_ready;
+  logic [ZAM_WB_TAG_W-1:0] lwa_tag;
+  logic refill_valid;
+  logic refill_ready;
+  zam_slot_t refill_slot;
+  logic [ZAM_LINE_ADDR_W-1:0] refill_line;
+  logic [ZAM_RECALLS-1:0] block_valid;
+  logic [ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] block_addr;
+  logic recall_wb_valid;
+  logic recall_wb_ready;
+  logic [ZAM_LINE_ADDR_W-1:0] recall_wb_line;
+  logic [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] recall_wb_data;
+  logic [ZAM_BEATS-1:0] recall_wb_poison;
+  logic [ZAM_WB_TAG_W-1:0] recall_wb_tag;
+  logic [ZAM_LINE_ADDR_W-1:0] lookup_addr;
+  logic lookup_hit;
+  logic ack_valid;
+  logic [ZAM_WB_TAG_W-1:0] ack_tag;
+  logic [ZAM_LINE_ADDR_W-1:0] ack_addr;
+  logic perf_fill;
+  logic perf_write_back;
+
+  zam_fill_engine #(
+      .FILL_BUFFERS(FILL_BUFFERS),
+      .WB_BUFFERS  (WB_BUFFERS)
+  ) u_dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .victim                (victim_if),
+      .dir                   (dir_if),
+      .slot_watched_i        (slot_watched),
+      .bank                  (bank_if),
+      .residency             (res_if),
+      .lrq_valid_o           (lrq_valid),
+      .lrq_ready_i           (lrq_ready),
+      .lrq_addr_o            (lrq_addr),
+      .lrq_tag_o             (lrq_tag),
+      .lrd0_valid_i          (lrd_valid[0]),
+      .lrd0_ready_o          (lrd_ready[0]),
+      .lrd0_tag_i            (lrd_tag[0]),
+      .lrd0_beat_i           (lrd_beat[0]),
+      .lrd0_data_i           (lrd_data[0]),
+      .lrd0_poison_i         (lrd_poison[0]),
+      .lrd1_valid_i          (lrd_valid[1]),
+      .lrd1_ready_o          (lrd_ready[1]),
+      .lrd1_tag_i            (lrd_tag[1]),
+      .lrd1_beat_i           (lrd_beat[1]),
+      .lrd1_data_i           (lrd_data[1]),
+      .lrd1_poison_i         (lrd_poison[1]),
+      .lwr0_valid_o          (lwr_valid[0]),
+      .lwr0_ready_i          (lwr_ready[0]),
+      .lwr0_addr_o           (lwr_addr[0]),
+      .lwr0_tag_o            (lwr_tag[0]),
+      .lwr0_beat_o           (lwr_beat[0]),
+      .lwr0_data_o           (lwr_data[0]),
+      .lwr0_poison_o         (lwr_poison[0]),
+      .lwr1_valid_o          (lwr_valid[1]),
+      .lwr1_ready_i          (lwr_ready[1]),
+      .lwr1_addr_o           (lwr_addr[1]),
+      .lwr1_tag_o            (lwr_tag[1]),
+      .lwr1_beat_o           (lwr_beat[1]),
+      .lwr1_data_o           (lwr_data[1]),
+      .lwr1_poison_o         (lwr_poison[1]),
+      .lwa_valid_i           (lwa_valid),
+      .lwa_ready_o           (lwa_ready),
+      .lwa_tag_i             (lwa_tag),
+      .refill_req_valid_i    (refill_valid),
+      .refill_req_ready_o    (refill_ready),
+      .refill_req_slot_i     (refill_slot),
+      .refill_req_line_addr_i(refill_line),
+      .recall_block_valid_i  (block_valid),
+      .recall_block_addr_i   (block_addr),
+      .recall_wb_valid_i     (recall_wb_valid),
+      .recall_wb_ready_o     (recall_wb_ready),
+      .recall_wb_line_addr_i (recall_wb_line),
+      .recall_wb_data_i      (recall_wb_data),
+      .recall_wb_poison_i    (recall_wb_poison),
+      .recall_wb_tag_o       (recall_wb_tag),
+      .wb_lookup_addr_i      (lookup_addr),
+      .wb_table_hit_o        (lookup_hit),
+      .wb_ack_valid_o        (ack_valid),
+      .wb_ack_tag_o          (ack_tag),
+      .wb_ack_addr_o         (ack_addr),
+      .perf_fill_o           (perf_fill),
+      .perf_write_back_o     (perf_write_back)
+  );
+
+  // RESULTS
+  int passed;
+  int failed;
+  int cycle;
+  knobs_t knobs;
+  int reset_left;
+
+  // DIRECTORY AND TRACKER STAND-IN
+  zam_slot_state_e slot_state[ZAM_SLOTS];
+  zam_tag_t slot_tag[ZAM_SLOTS];
+  logic [ZAM_BEATS-1:0] slot_poison[ZAM_SLOTS];
+  logic [ZAM_PLRU_W-1:0] set_plru[ZAM_SETS];
+  bit watched[ZAM_SLOTS];
+  int busy_until[ZAM_SLOTS];
+  bit busy[ZAM_SLOTS];
+  int resident[zam_line_addr_t];
+  bit request_valid;
+  zam_line_addr_t request_line;
+  zam_line_addr_t line_pool[$];
+
+  // ENGINE OWNERSHIP AS SEEN FROM OUTSIDE
+  bit in_fill[ZAM_SLOTS];
+  bit waiting_read[ZAM_SLOTS];  // ReadUnique not yet accepted
+  int waiting_since[ZAM_SLOTS];
+  bit victim_pending[ZAM_SLOTS];
+  zam_line_addr_t victim_line[ZAM_SLOTS];
+  logic [ZAM_WORDS-1:0] banks_read[ZAM_SLOTS];
+  logic [ZAM_WORDS-1:0] words_written[ZAM_SLOTS];
+  logic [ZAM_BEATS-1:0] beats_taken[ZAM_SLOTS];
+  line_data_t fill_data[ZAM_SLOTS];
+  logic [ZAM_BEATS-1:0] fill_poison[ZAM_SLOTS];
+  bit held_seen[ZAM_SLOTS];
+  int held_due[ZAM_SLOTS];  // latest cycle for the held report, -1 when none is owed
+
+  // LLC MODEL
+  line_data_t llc_data[zam_line_addr_t];
+  logic [ZAM_BEATS-1:0] llc_poison[zam_line_addr_t];
+  request_t requests[ZAM_MSHRS];
+  beat_item_t lane_queue[2][$];
+  bit lane_busy[2];
+  beat_item_t lane_item[2];
+  bit lrq_waiting;
+  int reuse_due;
+  int reuse_tag[$];
+  bit receiving[2];
+  int receive_tag[2];
+  zam_line_addr_t receive_line[2];
+  logic [ZAM_BEAT_W-1:0] receive_data[2];
+  logic receive_poison[2];
+  bit second_due[2];
+  write_back_t write_backs[zam_line_addr_t];
+  bit tag_in_use[ZAM_WB_ENTRIES];
+  zam_line_addr_t tag_line[ZAM_WB_ENTRIES];
+  ack_item_t ack_queue[$];
+  bit ack_presenting;
+  bit report_due;
+  int report_tag;
+  zam_line_addr_t report_line;
+
+  // BANK MODEL
+  logic [ZAM_WORD_W-1:0] bank_mem[ZAM_WORDS][ZAM_SLOTS];
+  bit return_valid[2][ZAM_WORDS];
+  zam_slot_t return_slot[2][ZAM_WORDS];
+  logic [ZAM_WORD_W-1:0] return_data[2][ZAM_WORDS];
+  bit return_double[2][ZAM_WORDS];
+  bit read_stall;
+
+  // RECALL STAND-IN
+  recall_t recalls[ZAM_RECALLS];
+
+  // MEASUREMENT
+  bit measuring;
+  int measured_cycles;
+  int measured_requests;
+  int measured_fills;
+  int measured_write_backs;
+  int stalled_beats;
+  int first_cycle_grant;
+  int grants;
+  int victims;
+  int table_waits;
+  int recall_write_backs;
+  int refills;
+  int poisoned_write_backs;
+  int hold_cycles;
+  int reuse_checks;
+  int beats_before_readout;
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic zam_slot_t slot_of(int set, int way);
+    return zam_slot_t'(set * ZAM_WAYS + way);
+  endfunction
+
+  function automatic zam_line_addr_t line_of_slot(int slot);
+    return {slot_tag[slot], ZAM_SET_W'(slot / ZAM_WAYS)};
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t data;
+    for (int word = 0; word < ZAM_WORDS * 2; word++) begin
+      data[word*32+:32] = $urandom();
+    end
+    return data;
+  endfunction
+
+  function automatic int table_count();
+    return write_backs.num();
+  endfunction
+
+  function automatic bit blocked(zam_line_addr_t line);
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      if (recalls[index].state != RC_IDLE && recalls[index].line == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A ReadUnique offered in the cycle a recall starts was chosen before it.
+  function automatic bit blocked_earlier(zam_line_addr_t line);
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      if (recalls[index].state != RC_IDLE && recalls[index].line == line
+          && recalls[index].start < cycle) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // VICTIM CHOICE REFERENCE
+  // Ways that are not busy, invalid ones first, then unwatched ones, then by
+  // the tree pLRU of the set, turning away from a half with no candidate.
+  function automatic void reference_victim(zam_line_addr_t line, output bit found, output int way,
+                                           output bit victim);
+    int set;
+    bit free_way[ZAM_WAYS];
+    bit invalid[ZAM_WAYS];
+    bit candidate[ZAM_WAYS];
+    bit any_invalid;
+    bit any_unwatched;
+    int low;
+    int high;
+    int node;
+
+    set = int'(line[ZAM_SET_W-1:0]);
+    any_invalid = 1'b0;
+    any_unwatched = 1'b0;
+    found = 1'b0;
+    for (int index = 0; index < ZAM_WAYS; index++) begin
+      int slot = set * ZAM_WAYS + index;
+      free_way[index] = !busy[slot] && !in_fill[slot]
+          && (slot_state[slot] == ZAM_SLOT_INVALID || slot_state[slot] == ZAM_SLOT_VALID);
+      invalid[index] = slot_state[slot] == ZAM_SLOT_INVALID;
+      if (free_way[index] && invalid[index]) any_invalid = 1'b1;
+      if (free_way[index] && !invalid[index] && !watched[slot]) any_unwatched = 1'b1;
+    end
+    for (int index = 0; index < ZAM_WAYS; index++) begin
+      int slot = set * ZAM_WAYS + index;
+      if (any_invalid) candidate[index] = free_way[index] && invalid[index];
+      else if (any_unwatched) candidate[index] = free_way[index] && !watched[slot];
+      else candidate[index] = free_way[index];
+      if (candidate[index]) found = 1'b1;
+    end
+    low  = 0;
+    high = ZAM_WAYS;
+    node = 0;
+    while (high - low > 1) begin
+      int middle = (low + high) / 2;
+      bit lower_has = 1'b0;
+      bit upper_has = 1'b0;
+      bit go_upper;
+      for (int index = low; index < middle; index++) if (candidate[index]) lower_has = 1'b1;
+      for (int index = middle; index < high; index++) if (candidate[index]) upper_has = 1'b1;
+      go_upper = set_plru[set][node] ? (upper_has || !lower_has) : !lower_has;
+      if (go_upper) begin
+        low  = middle;
+        node = 2 * node + 2;
+      end else begin
+        high = middle;
+        node = 2 * node + 1;
+      end
+    end
+    way = low;
+    victim = !invalid[low];
+  endfunction
+
+  // MODEL RESET
+  task automatic model_reset();
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      slot_state[slot] = ZAM_SLOT_INVALID;
+      slot_tag[slot] = '0;
+      slot_poison[slot] = '0;
+      busy_until[slot] = 0;
+      busy[slot] = 1'b0;
+      in_fill[slot] = 1'b0;
+      waiting_read[slot] = 1'b0;
+      victim_pending[slot] = 1'b0;
+      banks_read[slot] = '0;
+      words_written[slot] = '0;
+      beats_taken[slot] = '0;
+      held_seen[slot] = 1'b0;
+      held_due[slot] = -1;
+    end
+    resident.delete();
+    request_valid = 1'b0;
+    for (int tag = 0; tag < ZAM_MSHRS; tag++) requests[tag].valid = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_queue[lane].delete();
+      lane_busy[lane]  = 1'b0;
+      receiving[lane]  = 1'b0;
+      second_due[lane] = 1'b0;
+    end
+    lrq_waiting = 1'b0;
+    reuse_due   = -1;
+    reuse_tag.delete();
+    write_backs.delete();
+    for (int tag = 0; tag < ZAM_WB_ENTRIES; tag++) tag_in_use[tag] = 1'b0;
+    ack_queue.delete();
+    ack_presenting = 1'b0;
+    report_due = 1'b0;
+    for (int stage = 0; stage < 2; stage++) begin
+      for (int bank = 0; bank < ZAM_WORDS; bank++) return_valid[stage][bank] = 1'b0;
+    end
+    for (int index = 0; index < ZAM_RECALLS; index++) recalls[index].state = RC_IDLE;
+  endtask
+
+  // QUIET INPUTS DURING RESET
+  task automatic drive_quiet();
+    victim_if.req_valid = 1'b0;
+    victim_if.req_line_addr = '0;
+    victim_if.slot_busy = '0;
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      dir_if.state[slot] = ZAM_SLOT_INVALID;
+      dir_if.tag[slot] = '0;
+      dir_if.poison[slot] = '0;
+    end
+    dir_if.plru = '0;
+    slot_watched = '0;
+    bank_if.fill_ready = '0;
+    bank_if.read_ready = '0;
+    bank_if.data_valid = '0;
+    bank_if.data_slot = '0;
+    bank_if.data = '0;
+    bank_if.data_poison = '0;
+    lrq_ready = 1'b0;
+    lrd_valid = '0;
+    lrd_tag = '0;
+    lrd_beat = '0;
+    lrd_data = '0;
+    lrd_poison = '0;
+    lwr_ready = '0;
+    lwa_valid = 1'b0;
+    lwa_tag = '0;
+    refill_valid = 1'b0;
+    refill_slot = '0;
+    refill_line = '0;
+    block_valid = '0;
+    block_addr = '0;
+    recall_wb_valid = 1'b0;
+    recall_wb_line = '0;
+    recall_wb_data = '0;
+    recall_wb_poison = '0;
+    lookup_addr = '0;
+  endtask
+
+  // NEW LINE FOR THE TRACKER
+  function automatic bit new_line(output zam_line_addr_t line);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      if (knobs.pool_size != 0) begin
+        line = line_pool[$urandom_range(line_pool.size()-1)];
+      end else begin
+        line[ZAM_LINE_ADDR_W-1:ZAM_SET_W] = {$urandom(), 6'($urandom())};
+        if (knobs.set_count != 0) begin
+          line[ZAM_SET_W-1:0] = ZAM_SET_W'(3 + 5 * $urandom_range(knobs.set_count - 1));
+        end else if (knobs.sequential_sets) begin
+          line[ZAM_SET_W-1:0] = ZAM_SET_W'(cycle);
+        end else begin
+          line[ZAM_SET_W-1:0] = ZAM_SET_W'($urandom());
+        end
+      end
+      if (!resident.exists(line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int fills_open();
+    int count = 0;
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) count += int'(in_fill[slot]);
+    return count;
+  endfunction
+
+  // RECALL STAND-IN, START
+  task automatic start_recall();
+    int index = -1;
+    bit presenting = 1'b0;
+    for (int slot = 0; slot < ZAM_RECALLS; slot++) begin
+      if (recalls[slot].state == RC_IDLE && index < 0) index = slot;
+      if (recalls[slot].state == RC_PRESENT || recalls[slot].state == RC_REFILL) presenting = 1'b1;
+    end
+    if (index < 0) return;
+    recalls[index].start = cycle;
+    if (!presenting && chance(60)) begin
+      // recall of a held line
+      int start = $urandom_range(ZAM_SLOTS - 1);
+      for (int offset = 0; offset < ZAM_SLOTS; offset++) begin
+        int slot = (start + offset) % ZAM_SLOTS;
+        if (slot_state[slot] == ZAM_SLOT_VALID && !busy[slot] && !in_fill[slot] && !blocked(
+                line_of_slot(slot)
+            )) begin
+          recalls[index].state = RC_PRESENT;
+          recalls[index].slot  = zam_slot_t'(slot);
+          recalls[index].line  = line_of_slot(slot);
+          recalls[index].tag   = -1;
+          for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+            recalls[index].data[bank*ZAM_WORD_W+:ZAM_WORD_W] = bank_mem[bank][slot];
+          end
+          recalls[index].poison = slot_poison[slot];
+          slot_state[slot] = ZAM_SLOT_DRAINING;
+          return;
+        end
+      end
+    end else begin
+      // recall of a line that is not held: a waiting fill or the line being requested
+      int start = $urandom_range(ZAM_SLOTS - 1);
+      for (int offset = 0; offset < ZAM_SLOTS; offset++) begin
+        int slot = (start + offset) % ZAM_SLOTS;
+        if (waiting_read[slot] && !blocked(line_of_slot(slot))) begin
+          recalls[index].state = RC_BLOCK_ONLY;
+          recalls[index].line = line_of_slot(slot);
+          recalls[index].countdown = $urandom_range(60, 5);
+          return;
+        end
+      end
+      if (request_valid && !blocked(request_line)) begin
+        recalls[index].state = RC_BLOCK_ONLY;
+        recalls[index].line = request_line;
+        recalls[index].countdown = $urandom_range(60, 5);
+      end
+    end
+  endtask
+
+  // DRIVE, AT THE FALLING EDGE
+  task automatic drive();
+    if (reset_left > 0) begin
+      rst_n = 1'b0;
+      reset_left--;
+      model_reset();
+      drive_quiet();
+      return;
+    end
+    rst_n = 1'b1;
+
+    // tracker chains and watchers
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      busy[slot] = cycle < busy_until[slot];
+      if (slot_state[slot] == ZAM_SLOT_VALID && !busy[slot] && chance(
+              knobs.random_busy_percent
+          )) begin
+        busy_until[slot] = cycle + $urandom_range(knobs.busy_max + 1);
+        busy[slot] = 1'b1;
+      end
+      if (chance(1)) watched[slot] = chance(30);
+    end
+    if (chance(20)) set_plru[$urandom_range(ZAM_SETS-1)] = ZAM_PLRU_W'($urandom());
+
+    // recall stand-in
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      case (recalls[index].state)
+        RC_RELEASE_WAIT: begin
+          if (--recalls[index].countdown <= 0) begin
+            if (chance(50)) begin
+              slot_state[recalls[index].slot] = ZAM_SLOT_NEED_FILL;
+              recalls[index].state = RC_REFILL;
+            end else begin
+              slot_state[recalls[index].slot] = ZAM_SLOT_INVALID;
+              resident.delete(recalls[index].line);
+              recalls[index].state = RC_HOLD;
+              recalls[index].countdown = $urandom_range(8);
+            end
+          end
+        end
+        RC_HOLD, RC_BLOCK_ONLY: begin
+          if (--recalls[index].countdown <= 0) recalls[index].state = RC_IDLE;
+        end
+        default: ;
+      endcase
+    end
+    if (chance(knobs.recall_percent)) start_recall();
+
+    // new request unless the last one is still held
+    if (!request_valid && chance(
+            knobs.request_percent
+        ) && fills_open() < knobs.outstanding_limit) begin
+      request_valid = new_line(request_line);
+    end
+
+    // DUT-facing copies
+    victim_if.req_valid = request_valid;
+    victim_if.req_line_addr = request_valid ? request_line : zam_line_addr_t'($urandom());
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      victim_if.slot_busy[slot] = busy[slot];
+      dir_if.state[slot] = slot_state[slot];
+      dir_if.tag[slot] = slot_tag[slot];
+      dir_if.poison[slot] = slot_poison[slot];
+      slot_watched[slot] = watched[slot];
+    end
+    for (int set = 0; set < ZAM_SETS; set++) dir_if.plru[set] = set_plru[set];
+
+    // banks
+    for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+      bank_if.fill_ready[bank] = chance(knobs.fill_port_percent);
+      bank_if.read_ready[bank] = !read_stall && chance(knobs.read_port_percent);
+      bank_if.data_valid[bank] = return_valid[1][bank];
+      bank_if.data_slot[bank] = return_slot[1][bank];
+      bank_if.data[bank] = return_valid[1][bank] ? return_data[1][bank] : ZAM_WORD_W'($urandom());
+      bank_if.data_poison[bank] = return_valid[1][bank] && return_double[1][bank];
+    end
+
+    // read requests and fill lanes
+    lrq_ready = chance(knobs.lrq_ready_percent);
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!lane_busy[lane] && lane_queue[lane].size() != 0 && lane_queue[lane][0].due <= cycle
+          && !chance(
+              knobs.lane_gap_percent
+          )) begin
+        lane_busy[lane] = 1'b1;
+        lane_item[lane] = lane_queue[lane].pop_front();
+      end
+      lrd_valid[lane] = lane_busy[lane];
+      if (lane_busy[lane]) begin
+        int tag = lane_item[lane].tag;
+        lrd_tag[lane] = ZAM_MSHR_W'(tag);
+        lrd_beat[lane] = lane_item[lane].beat;
+        lrd_data[lane] = requests[tag].data[lane_item[lane].beat*ZAM_BEAT_W+:ZAM_BEAT_W];
+        lrd_poison[lane] = requests[tag].poison[lane_item[lane].beat];
+      end else begin
+        lrd_tag[lane] = ZAM_MSHR_W'($urandom());
+        lrd_beat[lane] = 1'($urandom());
+        lrd_data[lane] = '0;
+        lrd_poison[lane] = 1'($urandom());
+      end
+      lwr_ready[lane] = chance(knobs.lwr_ready_percent);
+    end
+
+    // acknowledges
+    if (!ack_presenting && ack_queue.size() != 0 && ack_queue[0].due <= cycle) begin
+      ack_presenting = 1'b1;
+    end
+    lwa_valid = ack_presenting;
+    lwa_tag = ack_presenting ? ZAM_WB_TAG_W'(ack_queue[0].tag) : ZAM_WB_TAG_W'($urandom());
+
+    // recall hooks
+    recall_wb_valid = 1'b0;
+    refill_valid = 1'b0;
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      block_valid[index] = recalls[index].state != RC_IDLE;
+      block_addr[index]  = recalls[index].line;
+      if (recalls[index].state == RC_PRESENT) begin
+        recall_wb_valid  = 1'b1;
+        recall_wb_line   = recalls[index].line;
+        recall_wb_data   = recalls[index].data;
+        recall_wb_poison = recalls[index].poison;
+      end
+      if (recalls[index].state == RC_REFILL) begin
+        refill_valid = 1'b1;
+        refill_slot  = recalls[index].slot;
+        refill_line  = recalls[index].line;
+      end
+    end
+
+    // table lookups
+    if (write_backs.num() != 0 && chance(50)) begin
+      zam_line_addr_t line;
+      int pick = $urandom_range(write_backs.num() - 1);
+      void'(write_backs.first(line));
+      repeat (pick) void'(write_backs.next(line));
+      lookup_addr = line;
+    end else begin
+      lookup_addr = request_valid && chance(50) ? request_line :
+          zam_line_addr_t'({$urandom(), 10'($urandom())});
+    end
+  endtask
+
+  // OBSERVE, BEFORE THE RISING EDGE
+  task automatic observe_reset();
+    check(
+        !lrq_valid && lrd_ready == '0 && lwr_valid == '0 && !lwa_ready && !refill_ready
+          && !recall_wb_ready && !victim_if.grant && bank_if.fill_valid == '0
+          && bank_if.read_valid == '0 && !res_if.filling_valid && !res_if.held_valid
+          && !res_if.ready_valid && !res_if.readout_done_valid && !ack_valid && !perf_fill
+          && !perf_write_back,
+        "valid or ready output during reset");
+  endtask
+
+  task automatic observe_table();
+    // lookups see the table as it stood at the start of the cycle
+    check(lookup_hit == write_backs.exists(lookup_addr), $sformatf(
+          "table lookup %h hit %0d", lookup_addr, lookup_hit));
+    if (report_due) begin
+      check(ack_valid && ack_tag == ZAM_WB_TAG_W'(report_tag) && ack_addr == report_line,
+            "acknowledge report");
+    end else begin
+      check(!ack_valid, "acknowledge report without acknowledge");
+    end
+    report_due = 1'b0;
+    check(lwa_ready, "lwa ready low out of reset");
+    check(refill_ready, "refill ready low out of reset");
+  endtask
+
+  task automatic observe_victim();
+    bit found;
+    int way;
+    bit victim;
+    bit expect_grant;
+    int set;
+    int slot;
+
+    if (!request_valid) return;
+    reference_victim(request_line, found, way, victim);
+    expect_grant = found && (!victim || table_count() + TableReserve < ZAM_WB_ENTRIES);
+    set = int'(request_line[ZAM_SET_W-1:0]);
+    slot = set * ZAM_WAYS + way;
+    check(victim_if.grant == expect_grant, $sformatf(
+          "grant %0d expected %0d for set %0d", victim_if.grant, expect_grant, set));
+    if (!victim_if.grant || !expect_grant) begin
+      hold_cycles++;
+      return;
+    end
+    check(victim_if.slot == zam_slot_t'(slot), $sformatf(
+          "victim slot %0d expected %0d", victim_if.slot, slot));
+    check(victim_if.victim_valid == victim, "victim valid");
+    if (victim) check(victim_if.victim_line_addr == line_of_slot(slot), "victim line address");
+
+    // commit
+    if (cycle == first_cycle_grant) first_cycle_grant = -1;
+    grants++;
+    if (victim) begin
+      zam_line_addr_t old_line = line_of_slot(slot);
+      write_back_t record;
+      for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+        record.data[bank*ZAM_WORD_W+:ZAM_WORD_W] = bank_mem[bank][slot];
+      end
+      record.poison = slot_poison[slot];
+      record.tag = -1;
+      record.received = 1'b0;
+      check(!write_backs.exists(old_line), "victim line already in the table");
+      write_backs[old_line] = record;
+      resident.delete(old_line);
+      victim_pending[slot] = 1'b1;
+      victim_line[slot] = old_line;
+      banks_read[slot] = '0;
+      victims++;
+    end
+    if (write_backs.exists(request_line)) table_waits++;
+    slot_state[slot] = ZAM_SLOT_NEED_FILL;
+    slot_tag[slot] = zam_tag_of(request_line);
+    slot_poison[slot] = '0;
+    resident[request_line] = slot;
+    in_fill[slot] = 1'b1;
+    waiting_read[slot] = 1'b1;
+    waiting_since[slot] = cycle;
+    words_written[slot] = '0;
+    beats_taken[slot] = '0;
+    held_seen[slot] = 1'b0;
+    request_valid = 1'b0;
+  endtask
+
+  task automatic observe_read_request();
+    int slot;
+    zam_line_addr_t line;
+
+    // a new request, or the one expected after a freed MSHR
+    if (reuse_due == cycle) begin
+      reuse_checks++;
+      check(lrq_valid, "no ReadUnique in the cycle after an MSHR was freed");
+      if (lrq_valid) begin
+        bit found = 1'b0;
+        foreach (reuse_tag[index]) if (lrq_tag == ZAM_MSHR_W'(reuse_tag[index])) found = 1'b1;
+        check(found, "ReadUnique after a freed MSHR does not reuse it");
+      end
+    end
+    if (lrq_valid && !lrq_waiting) begin
+      check(!write_backs.exists(lrq_addr), $sformatf("ReadUnique for %h in the table", lrq_addr));
+      check(!blocked_earlier(lrq_addr), $sformatf("ReadUnique for %h under recall", lrq_addr));
+      check(resident.exists(lrq_addr), "ReadUnique for a line not allocated");
+      if (resident.exists(lrq_addr)) begin
+        check(waiting_read[resident[lrq_addr]], "second ReadUnique for a slot");
+      end
+    end
+    lrq_waiting = lrq_valid && !lrq_ready;
+    check(perf_fill == (lrq_valid && lrq_ready), "fill counter pulse");
+    if (!(lrq_valid && lrq_ready)) return;
+
+    line = lrq_addr;
+    check(!requests[lrq_tag].valid, $sformatf("ReadUnique with tag %0d in use", lrq_tag));
+    if (!resident.exists(line)) return;
+    slot = resident[line];
+    waiting_read[slot] = 1'b0;
+    if (!llc_data.exists(line)) begin
+      llc_data[line]   = random_line();
+      llc_poison[line] = '0;
+    end
+    requests[lrq_tag].valid  = 1'b1;
+    requests[lrq_tag].slot   = zam_slot_t'(slot);
+    requests[lrq_tag].line   = line;
+    requests[lrq_tag].data   = llc_data[line];
+    requests[lrq_tag].poison = llc_poison[line];
+    for (int beat = 0; beat < ZAM_BEATS; beat++) begin
+      if (chance(knobs.poison_percent)) requests[lrq_tag].poison[beat] = 1'b1;
+    end
+    requests[lrq_tag].first_taken = 1'b0;
+    fill_data[slot] = requests[lrq_tag].data;
+    fill_poison[slot] = requests[lrq_tag].poison;
+
+    // beats on one lane, beat 0 first
+    begin
+      int lane = knobs.exact_timing ? (cycle % 2) : $urandom_range(1);
+      int first = cycle + FillLatency - 1;
+      int second;
+      beat_item_t item;
+      if (!knobs.exact_timing) first += $urandom_range(knobs.fill_extra_delay);
+      second = first + 1 + (knobs.exact_timing ? 0 : $urandom_range(knobs.beat_gap));
+      requests[lrq_tag].lane = lane;
+      item.tag = int'(lrq_tag);
+      item.due = first;
+      item.beat = 1'b0;
+      insert_beat(lane, item);
+      item.due  = second;
+      item.beat = 1'b1;
+      insert_beat(lane, item);
+    end
+    if (measuring) measured_requests++;
+  endtask
+
+  task automatic insert_beat(int lane, beat_item_t item);
+    int position = lane_queue[lane].size();
+    while (position > 0 && lane_queue[lane][position-1].due > item.due) position--;
+    lane_queue[lane].insert(position, item);
+  endtask
+
+  task automatic observe_fill_lanes();
+    int busy_tags = 0;
+    int freed = 0;
+
+    for (int tag = 0; tag < ZAM_MSHRS; tag++) busy_tags += int'(requests[tag].valid);
+    if (knobs.exact_timing) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lrd_valid[lane] && !lrd_ready[lane]) stalled_beats++;
+      end
+    end
+    reuse_tag.delete();
+    for (int lane = 0; lane < 2; lane++) begin
+      int tag;
+      int slot;
+      if (!(lrd_valid[lane] && lrd_ready[lane])) continue;
+      tag = int'(lrd_tag[lane]);
+      lane_busy[lane] = 1'b0;
+      check(requests[tag].valid && requests[tag].lane == lane, "beat for a tag not on this lane");
+      slot = int'(requests[tag].slot);
+      if (victim_pending[slot]) beats_before_readout++;
+      if (lrd_beat[lane] == 1'b0) begin
+        requests[tag].first_taken = 1'b1;
+        beats_taken[slot][0] = 1'b1;
+      end else begin
+        check(requests[tag].first_taken, "beat 1 before beat 0");
+        beats_taken[slot][1] = 1'b1;
+        requests[tag].valid = 1'b0;
+        held_due[slot] = cycle + 2;
+        reuse_tag.push_back(tag);
+        freed++;
+      end
+    end
+
+    // with every MSHR busy, a freed one carries the next waiting ReadUnique
+    if (knobs.check_reuse && freed != 0 && busy_tags == ZAM_MSHRS && !lrq_valid) begin
+      bit waiting = 1'b0;
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        if (waiting_read[slot] && waiting_since[slot] <= cycle - 3) waiting = 1'b1;
+      end
+      if (waiting) reuse_due = cycle + 1;
+    end
+  endtask
+
+  task automatic observe_banks();
+    // reads see the words as they stood before this cycle's writes
+    for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+      return_valid[1][bank]  = return_valid[0][bank];
+      return_slot[1][bank]   = return_slot[0][bank];
+      return_data[1][bank]   = return_data[0][bank];
+      return_double[1][bank] = return_double[0][bank];
+      return_valid[0][bank]  = 1'b0;
+      if (bank_if.read_valid[bank] && bank_if.read_ready[bank]) begin
+        int slot = int'(bank_if.read_slot[bank]);
+        check(victim_pending[slot] && !banks_read[slot][bank], "bank read without a readout");
+        banks_read[slot][bank] = 1'b1;
+        return_valid[0][bank]  = 1'b1;
+        return_slot[0][bank]   = zam_slot_t'(slot);
+        return_data[0][bank]   = bank_mem[bank][slot];
+        return_double[0][bank] = chance(knobs.double_percent);
+        if (return_double[0][bank] && write_backs.exists(victim_line[slot])) begin
+          write_backs[victim_line[slot]].poison[bank/ZAM_WORDS_PER_BEAT] = 1'b1;
+        end
+      end
+    end
+    for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+      if (bank_if.fill_valid[bank] && bank_if.fill_ready[bank]) begin
+        int slot = int'(bank_if.fill_slot[bank]);
+        check(in_fill[slot], "fill word for a slot not being filled");
+        check(!victim_pending[slot], $sformatf("fill word for slot %0d before its readout", slot));
+        check(!words_written[slot][bank], "fill word written twice");
+        check(beats_taken[slot][bank/ZAM_WORDS_PER_BEAT], "fill word before its beat");
+        check(bank_if.fill_data[bank] == fill_data[slot][bank*ZAM_WORD_W+:ZAM_WORD_W], $sformatf(
+              "fill word %0d of slot %0d", bank, slot));
+        bank_mem[bank][slot] = bank_if.fill_data[bank];
+        words_written[slot][bank] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic observe_residency();
+    if (res_if.held_valid) begin
+      int slot = int'(res_if.held_slot);
+      check(in_fill[slot] && beats_taken[slot] == '1 && !held_seen[slot], "held without last beat");
+      check(res_if.held_poison == fill_poison[slot], "held poison");
+      held_seen[slot] = 1'b1;
+      held_due[slot] = -1;
+      slot_poison[slot] = res_if.held_poison;
+    end
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      if (held_due[slot] >= 0 && held_due[slot] <= cycle) begin
+        check(1'b0, $sformatf("held report late for slot %0d", slot));
+        held_due[slot] = -1;
+      end
+    end
+    if (res_if.filling_valid) begin
+      int slot = int'(res_if.filling_slot);
+      check(in_fill[slot] && slot_state[slot] == ZAM_SLOT_NEED_FILL,
+            "filling for a slot not waiting");
+      slot_state[slot] = ZAM_SLOT_FILLING;
+    end
+    if (res_if.readout_done_valid) begin
+      int slot = int'(res_if.readout_done_slot);
+      check(victim_pending[slot] && banks_read[slot] == '1, "readout done early");
+      victim_pending[slot] = 1'b0;
+    end
+    if (res_if.ready_valid) begin
+      int slot = int'(res_if.ready_slot);
+      bit same = 1'b1;
+      check(in_fill[slot] && words_written[slot] == '1 && held_seen[slot],
+            "ready before all words");
+      for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+        if (bank_mem[bank][slot] != fill_data[slot][bank*ZAM_WORD_W+:ZAM_WORD_W]) same = 1'b0;
+      end
+      check(same, $sformatf("slot %0d words differ from the fill", slot));
+      in_fill[slot] = 1'b0;
+      slot_state[slot] = ZAM_SLOT_VALID;
+      busy_until[slot] = cycle + 1 + $urandom_range(knobs.busy_max);
+      if (measuring) measured_fills++;
+    end
+  endtask
+
+  task automatic observe_write_lanes();
+    for (int lane = 0; lane < 2; lane++) begin
+      if (second_due[lane]) begin
+        check(lwr_valid[lane], "write-back beat 1 not back to back");
+        second_due[lane] = 1'b0;
+      end
+      if (!lwr_valid[lane]) continue;
+      if (receiving[lane]) begin
+        check(
+            lwr_beat[lane] && lwr_tag[lane] == ZAM_WB_TAG_W'(receive_tag[lane])
+              && lwr_addr[lane] == receive_line[lane],
+            "write-back beat 1 does not follow beat 0");
+      end else begin
+        check(!lwr_beat[lane], "write-back starts with beat 1");
+      end
+      if (!lwr_ready[lane]) continue;
+      if (!lwr_beat[lane]) begin
+        int tag = int'(lwr_tag[lane]);
+        zam_line_addr_t line = lwr_addr[lane];
+        check(write_backs.exists(line), $sformatf("write-back of %h not expected", line));
+        if (write_backs.exists(line)) begin
+          check(!write_backs[line].received, "line written back twice");
+          if (write_backs[line].tag >= 0) begin
+            check(write_backs[line].tag == tag, "recall write-back tag");
+          end else begin
+            check(!tag_in_use[tag], $sformatf("write-back tag %0d in use", tag));
+            tag_in_use[tag] = 1'b1;
+            tag_line[tag] = line;
+            write_backs[line].tag = tag;
+          end
+        end
+        receiving[lane] = 1'b1;
+        receive_tag[lane] = tag;
+        receive_line[lane] = line;
+        receive_data[lane] = lwr_data[lane];
+        receive_poison[lane] = lwr_poison[lane];
+        second_due[lane] = 1'b1;
+      end else if (receiving[lane]) begin
+        zam_line_addr_t line = receive_line[lane];
+        line_data_t data = {lwr_data[lane], receive_data[lane]};
+        logic [ZAM_BEATS-1:0] poison = {lwr_poison[lane], receive_poison[lane]};
+        ack_item_t item;
+        receiving[lane] = 1'b0;
+        if (write_backs.exists(line)) begin
+          check(data == write_backs[line].data, $sformatf("write-back data of %h", line));
+          check(poison == write_backs[line].poison, $sformatf("write-back poison of %h", line));
+          write_backs[line].received = 1'b1;
+          if (poison != '0) poisoned_write_backs++;
+        end
+        llc_data[line] = data;
+        llc_poison[line] = poison;
+        item.due = cycle + AckLatency;
+        item.tag = receive_tag[lane];
+        ack_queue.push_back(item);
+        if (measuring) measured_write_backs++;
+      end
+    end
+  endtask
+
+  task automatic observe_acknowledge();
+    check(perf_write_back == (lwa_valid && lwa_ready), "write-back counter pulse");
+    if (!(lwa_valid && lwa_ready)) return;
+    begin
+      int tag = ack_queue[0].tag;
+      zam_line_addr_t line = tag_line[tag];
+      void'(ack_queue.pop_front());
+      ack_presenting = 1'b0;
+      check(tag_in_use[tag] && write_backs.exists(line) && write_backs[line].received,
+            "acknowledge of a line not received");
+      tag_in_use[tag] = 1'b0;
+      write_backs.delete(line);
+      report_due  = 1'b1;
+      report_tag  = tag;
+      report_line = line;
+      for (int index = 0; index < ZAM_RECALLS; index++) begin
+        if (recalls[index].state == RC_WAIT_ACK && recalls[index].tag == tag) begin
+          recalls[index].state = RC_RELEASE_WAIT;
+          recalls[index].countdown = $urandom_range(6);
+        end
+      end
+    end
+  endtask
+
+  task automatic observe_recall();
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      if (recalls[index].state == RC_PRESENT && recall_wb_ready) begin
+        int tag = int'(recall_wb_tag);
+        write_back_t record;
+        check(!tag_in_use[tag], "recall write-back tag in use");
+        check(!write_backs.exists(recalls[index].line), "recall of a line in the table");
+        tag_in_use[tag] = 1'b1;
+        tag_line[tag] = recalls[index].line;
+        record.data = recalls[index].data;
+        record.poison = recalls[index].poison;
+        record.tag = tag;
+        record.received = 1'b0;
+        write_backs[recalls[index].line] = record;
+        recalls[index].state = RC_WAIT_ACK;
+        recalls[index].tag = tag;
+        recall_write_backs++;
+      end
+      if (recalls[index].state == RC_REFILL && refill_ready) begin
+        int slot = int'(recalls[index].slot);
+        in_fill[slot] = 1'b1;
+        waiting_read[slot] = 1'b1;
+        waiting_since[slot] = cycle;
+        victim_pending[slot] = 1'b0;
+        words_written[slot] = '0;
+        beats_taken[slot] = '0;
+        held_seen[slot] = 1'b0;
+        slot_poison[slot] = '0;
+        recalls[index].state = RC_HOLD;
+        recalls[index].countdown = $urandom_range(12);
+        refills++;
+      end
+    end
+  endtask
+
+  task automatic observe();
+    if (!rst_n) begin
+      observe_reset();
+      return;
+    end
+    observe_table();
+    observe_victim();
+    observe_read_request();
+    observe_fill_lanes();
+    observe_banks();
+    observe_residency();
+    observe_write_lanes();
+    observe_acknowledge();
+    observe_recall();
+    if (measuring) measured_cycles++;
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    drive();
+    #1;
+    observe();
+    cycle++;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic apply_reset(int cycles);
+    reset_left = cycles;
+    run(cycles);
+  endtask
+
+  // PHASES
+  function automatic knobs_t random_knobs();
+    knobs_t value;
+    value.request_percent = 70;
+    value.outstanding_limit = 60;
+    value.set_count = 0;
+    value.sequential_sets = 1'b0;
+    value.pool_size = 0;
+    value.lrq_ready_percent = 70;
+    value.lane_gap_percent = 20;
+    value.fill_extra_delay = 24;
+    value.beat_gap = 6;
+    value.lwr_ready_percent = 60;
+    value.fill_port_percent = 80;
+    value.read_port_percent = 80;
+    value.poison_percent = 5;
+    value.double_percent = 1;
+    value.recall_percent = 3;
+    value.busy_max = 20;
+    value.random_busy_percent = 1;
+    value.exact_timing = 1'b0;
+    value.check_reuse = 1'b0;
+    return value;
+  endfunction
+
+  function automatic knobs_t stream_knobs(int port_percent, bit sequential_sets);
+    knobs_t value = random_knobs();
+    value.request_percent = 100;
+    value.outstanding_limit = 56;
+    value.sequential_sets = sequential_sets;
+    value.lrq_ready_percent = 100;
+    value.lane_gap_percent = 0;
+    value.lwr_ready_percent = 100;
+    value.fill_port_percent = port_percent;
+    value.read_port_percent = port_percent;
+    value.poison_percent = 0;
+    value.double_percent = 0;
+    value.recall_percent = 0;
+    value.busy_max = 6;
+    value.random_busy_percent = 0;
+    value.exact_timing = 1'b1;
+    value.check_reuse = 1'b1;
+    return value;
+  endfunction
+
+  task automatic drain(int cycles);
+    knobs.request_percent = 0;
+    knobs.recall_percent = 0;
+    knobs.lrq_ready_percent = 100;
+    knobs.lwr_ready_percent = 100;
+    knobs.fill_port_percent = 100;
+    knobs.read_port_percent = 100;
+    read_stall = 1'b0;
+    run(cycles);
+  endtask
+
+  task automatic measure(string name, int warm_up, int periods, bit require);
+    real fill_rate;
+    real write_back_rate;
+    real request_rate;
+    run(warm_up);
+    measuring = 1'b1;
+    measured_cycles = 0;
+    measured_requests = 0;
+    measured_fills = 0;
+    measured_write_backs = 0;
+    stalled_beats = 0;
+    hold_cycles = 0;
+    run(periods * MeasurePeriod);
+    measuring = 1'b0;
+    request_rate = real'(measured_requests) / real'(measured_cycles);
+    fill_rate = real'(measured_fills) / real'(measured_cycles);
+    write_back_rate = real'(measured_write_backs) / real'(measured_cycles);
+    $display("%s: %0d cycles, ReadUniques %0.4f, fills %0.4f, write-backs %0.4f per cycle,", name,
+             measured_cycles, request_rate, fill_rate, write_back_rate,
+             " %0d set-full hold cycles, %0d stalled beats", hold_cycles, stalled_beats);
+    if (require) begin
+      check(fill_rate >= 0.78, $sformatf("%s fill rate %0.4f", name, fill_rate));
+      check(write_back_rate >= 0.78, $sformatf("%s write-back rate %0.4f", name, write_back_rate));
+      check(request_rate >= 0.78, $sformatf("%s ReadUnique rate %0.4f", name, request_rate));
+      if (knobs.fill_port_percent == 100) begin
+        check(stalled_beats == 0, $sformatf("%s fill staging stalled %0d beats", name, stalled_beats
+              ));
+      end
+    end
+  endtask
+
+  task automatic final_checks(string name);
+    int open_fills = fills_open();
+    check(open_fills == 0, $sformatf("%s: %0d fills never completed", name, open_fills));
+    check(write_backs.num() == 0, $sformatf(
+          "%s: %0d write-backs never acknowledged", name, write_backs.num()));
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    grants = 0;
+    victims = 0;
+    table_waits = 0;
+    recall_write_backs = 0;
+    refills = 0;
+    poisoned_write_backs = 0;
+    reuse_checks = 0;
+    beats_before_readout = 0;
+    measuring = 1'b0;
+    read_stall = 1'b0;
+    for (int set = 0; set < ZAM_SETS; set++) set_plru[set] = ZAM_PLRU_W'($urandom());
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) watched[slot] = chance(30);
+    knobs = random_knobs();
+    model_reset();
+
+    // Reset, then a victim request in the first cycle after it
+    rst_n = 1'b0;
+    drive_quiet();
+    apply_reset(3);
+    first_cycle_grant = cycle;
+    knobs.request_percent = 100;
+    run(1);
+    check(first_cycle_grant == -1, "no grant in the first cycle after reset");
+    knobs = random_knobs();
+
+    // Random traffic with backpressure, poison and recalls
+    run(6000);
+
+    // Repeated sets and a small line pool, so evicted lines come back at once
+    knobs.set_count = 2;
+    run(2000);
+    knobs.set_count = 0;
+    line_pool.delete();
+    for (int index = 0; index < 40; index++) begin
+      line_pool.push_back({zam_tag_t'($urandom_range(12)), ZAM_SET_W'(index % 3 == 0 ? 6 : 11)});
+    end
+    knobs.pool_size = line_pool.size();
+    knobs.busy_max  = 4;
+    run(4000);
+    knobs = random_knobs();
+
+    // Reset in mid-traffic
+    run(500);
+    apply_reset(2);
+    first_cycle_grant = cycle;
+    knobs.request_percent = 100;
+    run(1);
+    check(first_cycle_grant == -1, "no grant in the first cycle after a mid-traffic reset");
+    knobs.request_percent = 70;
+    run(3000);
+
+    // Victim readouts held back by bank traffic while fills return
+    read_stall = 1'b1;
+    run(150);
+    read_stall = 1'b0;
+    run(1000);
+    drain(400);
+    final_checks("random");
+
+    // Miss stream without backpressure, lines spread over the sets
+    apply_reset(2);
+    knobs = stream_knobs(100, 1'b1);
+    measure("miss stream, ports free", 3000, 250, 1'b1);
+    drain(300);
+    final_checks("miss stream");
+
+    // Miss stream with the RMW pipeline taking a tenth of the bank ports
+    apply_reset(2);
+    knobs = stream_knobs(90, 1'b1);
+    measure("miss stream, 90% ports", 3000, 250, 1'b1);
+    drain(300);
+    final_checks("miss stream, 90% ports");
+
+    // Miss stream on random sets with 64 lines in flight, where set-full
+    // holds of the stand-in tracker cost throughput
+    apply_reset(2);
+    knobs = stream_knobs(100, 1'b0);
+    knobs.outstanding_limit = 64;
+    measure("miss stream, random sets", 3000, 250, 1'b0);
+    check(real'(measured_fills) >= 0.75 * real'(measured_cycles),
+          "random-set miss stream below 0.75");
+    drain(300);
+    final_checks("miss stream, random sets");
+
+    check(grants > 1000 && victims > 500, "too few victims");
+    check(table_waits > 10, "no ReadUnique held back by the table");
+    check(recall_write_backs > 10 && refills > 3, "too few recall write-backs or refills");
+    check(poisoned_write_backs > 10, "too few poisoned write-backs");
+    check(reuse_checks > 100, "MSHR reuse never checked");
+    check(beats_before_readout > 10, "no fill beat arrived before its victim readout");
+    $display("%0d grants, %0d victims, %0d table waits, %0d recall write-backs, %0d refills,",
+             grants, victims, table_waits, recall_write_backs, refills,
+             " %0d poisoned write-backs, %0d reuse checks, %0d beats before readout",
+             poisoned_write_backs, reuse_checks, beats_before_readout);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_fill_engine failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,528 @@
+// Handshake, ownership and ordering rules of the fill and write-back engine.
+module zam_fill_engine_chk
+  import zam_pkg::*;
+#(
+    parameter int unsigned FILL_BUFFERS = 16,
+    parameter int unsigned RESERVE = ZAM_RECALLS
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // VICTIM CHOICE
+    input logic                               req_valid,
+    input zam_line_addr_t                     req_line_addr,
+    input logic                               grant,
+    input zam_slot_t                          slot,
+    input logic                               victim_valid,
+    input zam_line_addr_t                     victim_line_addr,
+    input logic            [   ZAM_SLOTS-1:0] slot_busy,
+    input zam_slot_state_e [   ZAM_SLOTS-1:0] state,
+    input zam_tag_t        [   ZAM_SLOTS-1:0] tag,
+    input logic                               commit,
+    input logic                               victim_alloc,
+    input logic            [ZAM_WB_TAG_W-1:0] victim_tag,
+
+    // TABLE
+    input logic           [ZAM_WB_ENTRIES-1:0] table_valid,
+    input zam_line_addr_t [ZAM_WB_ENTRIES-1:0] table_line_addr,
+    input logic                                readout_push_ready,
+    input logic           [ZAM_WB_ENTRIES-1:0] table_block_valid,
+
+    // REQUESTS AND FILLS
+    input logic                                                 lrq_valid_o,
+    input logic                                                 lrq_ready_i,
+    input logic      [ZAM_LINE_ADDR_W-1:0]                      lrq_addr_o,
+    input logic      [     ZAM_MSHR_W-1:0]                      lrq_tag_o,
+    input logic                                                 lrd0_valid_i,
+    input logic                                                 lrd0_ready_o,
+    input logic      [     ZAM_MSHR_W-1:0]                      lrd0_tag_i,
+    input logic                                                 lrd0_beat_i,
+    input logic                                                 lrd1_valid_i,
+    input logic                                                 lrd1_ready_o,
+    input logic      [     ZAM_MSHR_W-1:0]                      lrd1_tag_i,
+    input logic                                                 lrd1_beat_i,
+    input logic      [      ZAM_MSHRS-1:0]                      mshr_valid,
+    input zam_slot_t [      ZAM_MSHRS-1:0]                      mshr_slot,
+    input logic      [      ZAM_MSHRS-1:0]                      mshr_beat0,
+    input logic      [    ZAM_RECALLS-1:0]                      recall_block_valid_i,
+    input logic      [    ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] recall_block_addr_i,
+    input logic      [   FILL_BUFFERS-1:0]                      stage_valid,
+    input logic      [                1:0]                      held_count,
+    input logic                                                 candidate_valid,
+    input logic                                                 candidate_recalled,
+
+    // BANKS
+    input logic      [ZAM_WORDS-1:0] fill_valid,
+    input zam_slot_t [ZAM_WORDS-1:0] fill_slot,
+    input logic      [ZAM_WORDS-1:0] fill_ready,
+    input logic      [ZAM_WORDS-1:0] read_valid,
+    input zam_slot_t [ZAM_WORDS-1:0] read_slot,
+    input logic      [ZAM_WORDS-1:0] read_ready,
+    input logic      [ZAM_WORDS-1:0] data_valid,
+    input zam_slot_t [ZAM_WORDS-1:0] data_slot,
+    input logic      [ZAM_WORDS-1:0] read_expected,
+    input logic      [ZAM_SLOTS-1:0] readout_pending,
+
+    // RESIDENCY
+    input logic      filling_valid,
+    input zam_slot_t filling_slot,
+    input logic      held_valid,
+    input logic      ready_valid,
+    input zam_slot_t ready_slot,
+    input logic      readout_done_valid,
+    input zam_slot_t readout_done_slot,
+
+    // WRITE-BACK LANES AND ACKNOWLEDGE
+    input logic                       lwr0_valid_o,
+    input logic                       lwr0_ready_i,
+    input logic [ZAM_LINE_ADDR_W-1:0] lwr0_addr_o,
+    input logic [   ZAM_WB_TAG_W-1:0] lwr0_tag_o,
+    input logic                       lwr0_beat_o,
+    input logic [     ZAM_BEAT_W-1:0] lwr0_data_o,
+    input logic                       lwr0_poison_o,
+    input logic                       lwr1_valid_o,
+    input logic                       lwr1_ready_i,
+    input logic [ZAM_LINE_ADDR_W-1:0] lwr1_addr_o,
+    input logic [   ZAM_WB_TAG_W-1:0] lwr1_tag_o,
+    input logic                       lwr1_beat_o,
+    input logic [     ZAM_BEAT_W-1:0] lwr1_data_o,
+    input logic                       lwr1_poison_o,
+    input logic                       lwa_valid_i,
+    input logic                       lwa_ready_o,
+    input logic [   ZAM_WB_TAG_W-1:0] lwa_tag_i,
+
+    // HOOKS
+    input logic                            refill_req_valid_i,
+    input logic                            refill_req_ready_o,
+    input zam_slot_t                       refill_req_slot_i,
+    input logic                            recall_wb_valid_i,
+    input logic                            recall_wb_ready_o,
+    input logic      [ZAM_LINE_ADDR_W-1:0] recall_wb_line_addr_i,
+    input logic      [      ZAM_BEATS-1:0] recall_wb_poison_i,
+    input logic      [   ZAM_WB_TAG_W-1:0] recall_wb_tag_o,
+    input logic                            wb_ack_valid_o,
+    input logic                            perf_fill_o,
+    input logic                            perf_write_back_o
+);
+
+  logic [ZAM_FILL_LANES-1:0] lrd_accept;
+  logic [ZAM_FILL_LANES-1:0][ZAM_MSHR_W-1:0] lrd_tag;
+  logic [ZAM_FILL_LANES-1:0] lrd_beat;
+  logic [ZAM_WB_LANES-1:0] lwr_valid;
+  logic [ZAM_WB_LANES-1:0] lwr_ready;
+  logic [ZAM_WB_LANES-1:0][ZAM_WB_TAG_W-1:0] lwr_tag;
+  logic [ZAM_WB_LANES-1:0][ZAM_LINE_ADDR_W-1:0] lwr_addr;
+  logic [ZAM_WB_LANES-1:0] lwr_beat;
+  logic [ZAM_WB_ENTRIES-1:0] sent_q;  // both beats of the entry accepted
+  logic [ZAM_SLOTS-1:0] engine_busy;  // from victim choice or refill until the line is ready
+  logic lrq_waiting_q;
+  logic [ZAM_RECALLS-1:0] block_valid_q;
+  logic [ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] block_addr_q;
+  logic lrq_new;
+  logic lrq_in_table;
+  logic lrq_recalled;
+  logic mshr_slot_twice;
+  logic lane_in_table_ok;
+  logic ack_accept;
+  int stage_free;
+
+  assign lrd_accept = {lrd1_valid_i & lrd1_ready_o, lrd0_valid_i & lrd0_ready_o};
+  assign lrd_tag = {lrd1_tag_i, lrd0_tag_i};
+  assign lrd_beat = {lrd1_beat_i, lrd0_beat_i};
+  assign lwr_valid = {lwr1_valid_o, lwr0_valid_o};
+  assign lwr_ready = {lwr1_ready_i, lwr0_ready_i};
+  assign lwr_tag = {lwr1_tag_o, lwr0_tag_o};
+  assign lwr_addr = {lwr1_addr_o, lwr0_addr_o};
+  assign lwr_beat = {lwr1_beat_o, lwr0_beat_o};
+  assign ack_accept = lwa_valid_i & lwa_ready_o;
+
+  // CHANNEL RULES
+  zam_handshake_chk #(
+      .WIDTH(ZAM_LINE_ADDR_W + ZAM_MSHR_W)
+  ) u_lrq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lrq_valid_o),
+      .ready_i(lrq_ready_i),
+      .data_i ({lrq_addr_o, lrq_tag_o})
+  );
+
+  zam_handshake_chk #(
+      .WIDTH(ZAM_LINE_ADDR_W + ZAM_WB_TAG_W + 1 + ZAM_BEAT_W + 1)
+  ) u_lwr0 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lwr0_valid_o),
+      .ready_i(lwr0_ready_i),
+      .data_i ({lwr0_addr_o, lwr0_tag_o, lwr0_beat_o, lwr0_data_o, lwr0_poison_o})
+  );
+
+  zam_handshake_chk #(
+      .WIDTH(ZAM_LINE_ADDR_W + ZAM_WB_TAG_W + 1 + ZAM_BEAT_W + 1)
+  ) u_lwr1 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(lwr1_valid_o),
+      .ready_i(lwr1_ready_i),
+      .data_i ({lwr1_addr_o, lwr1_tag_o, lwr1_beat_o, lwr1_data_o, lwr1_poison_o})
+  );
+
+  zam_handshake_chk #(
+      .WIDTH(ZAM_LINE_ADDR_W + ZAM_BEATS)
+  ) u_recall_wb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(recall_wb_valid_i),
+      .ready_i(recall_wb_ready_o),
+      .data_i ({recall_wb_line_addr_i, recall_wb_poison_i})
+  );
+
+  // QUIET IN RESET
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !lrq_valid_o && !lrd0_ready_o && !lrd1_ready_o
+      && !lwr0_valid_o && !lwr1_valid_o && !lwa_ready_o && !refill_req_ready_o
+      && !recall_wb_ready_o && !grant && fill_valid == '0 && read_valid == '0 && !filling_valid
+      && !held_valid && !ready_valid && !readout_done_valid && !wb_ack_valid_o && !perf_fill_o
+      && !perf_write_back_o);
+
+  // VICTIM CHOICE
+  a_grant_in_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant |-> slot[ZAM_SLOT_W-1-:ZAM_SET_W] == zam_set_of(
+      req_line_addr
+  ));
+
+  a_grant_not_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant |-> !slot_busy[slot] && !engine_busy[slot]
+      && (state[slot] == ZAM_SLOT_INVALID || state[slot] == ZAM_SLOT_VALID));
+
+  a_victim_is_valid_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant |-> victim_valid == (state[slot] == ZAM_SLOT_VALID));
+
+  a_victim_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant && victim_valid |-> victim_line_addr == {tag[slot], zam_set_of(
+      req_line_addr
+  )});
+
+  a_victim_table_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc |-> $countones(
+      table_valid
+  ) + RESERVE < ZAM_WB_ENTRIES && !table_valid[victim_tag]);
+
+  a_commit_is_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit == (req_valid && grant));
+
+  a_readout_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc |-> readout_push_ready);
+
+  // SLOTS OWNED BY THE ENGINE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      engine_busy <= '0;
+    end else begin
+      if (ready_valid) begin
+        engine_busy[ready_slot] <= 1'b0;
+      end
+      if (commit) begin
+        engine_busy[slot] <= 1'b1;
+      end
+      if (refill_req_valid_i && refill_req_ready_o) begin
+        engine_busy[refill_req_slot_i] <= 1'b1;
+      end
+    end
+  end
+
+  // WRITE-BACK TABLE
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      for (int lane = 0; lane < ZAM_WB_LANES; lane++) begin
+        if (lwr_valid[lane] && lwr_ready[lane] && lwr_beat[lane]) begin
+          sent_q[lwr_tag[lane]] <= 1'b1;
+        end
+      end
+      if (ack_accept) begin
+        sent_q[lwa_tag_i] <= 1'b0;
+      end
+    end
+  end
+
+  a_ack_after_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ack_accept |-> table_valid[lwa_tag_i] && sent_q[lwa_tag_i]);
+
+  always_comb begin
+    lane_in_table_ok = 1'b1;
+    for (int lane = 0; lane < ZAM_WB_LANES; lane++) begin
+      if (lwr_valid[lane] && (!table_valid[lwr_tag[lane]]
+          || table_line_addr[lwr_tag[lane]] != lwr_addr[lane] || sent_q[lwr_tag[lane]])) begin
+        lane_in_table_ok = 1'b0;
+      end
+    end
+  end
+
+  a_write_back_of_table_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_in_table_ok);
+
+  // A waiting line points at an entry that is still held.
+  a_block_on_live_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (table_block_valid & ~table_valid) == '0);
+
+  a_recall_entry_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recall_wb_valid_i && recall_wb_ready_o |-> !table_valid[recall_wb_tag_o]
+      && !(victim_alloc && victim_tag == recall_wb_tag_o));
+
+  // READ REQUESTS
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lrq_waiting_q <= 1'b0;
+      block_valid_q <= '0;
+    end else begin
+      lrq_waiting_q <= lrq_valid_o & ~lrq_ready_i;
+      block_valid_q <= recall_block_valid_i;
+    end
+    block_addr_q <= recall_block_addr_i;
+  end
+
+  assign lrq_new = lrq_valid_o & ~lrq_waiting_q;
+
+  always_comb begin
+    lrq_in_table = 1'b0;
+    lrq_recalled = 1'b0;
+    mshr_slot_twice = 1'b0;
+    for (int index = 0; index < ZAM_WB_ENTRIES; index++) begin
+      if (table_valid[index] && table_line_addr[index] == lrq_addr_o) begin
+        lrq_in_table = 1'b1;
+      end
+    end
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      if (block_valid_q[index] && block_addr_q[index] == lrq_addr_o) begin
+        lrq_recalled = 1'b1;
+      end
+    end
+    for (int first = 0; first < ZAM_MSHRS; first++) begin
+      for (int second = first + 1; second < ZAM_MSHRS; second++) begin
+        if (mshr_valid[first] && mshr_valid[second] && mshr_slot[first] == mshr_slot[second]) begin
+          mshr_slot_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_read_of_table_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lrq_valid_o |-> !lrq_in_table);
+
+  // A request offered in the cycle a block starts was chosen before it.
+  a_no_read_under_recall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lrq_new |-> !lrq_recalled);
+
+  a_request_holds_mshr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lrq_valid_o |-> mshr_valid[lrq_tag_o] && !mshr_beat0[lrq_tag_o]);
+
+  a_one_mshr_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mshr_slot_twice);
+
+  // FILL BEATS
+  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_fill_lane
+    a_beat_for_sent_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lrd_accept[lane] |-> mshr_valid[lrd_tag[lane]]
+        && !(lrq_valid_o && lrq_tag_o == lrd_tag[lane]));
+
+    a_beat_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lrd_accept[lane] |-> mshr_beat0[lrd_tag[lane]] == lrd_beat[lane]);
+  end
+
+  a_lanes_carry_other_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &lrd_accept |-> lrd_tag[0] != lrd_tag[1]);
+
+  always_comb begin
+    stage_free = 0;
+    for (int index = 0; index < FILL_BUFFERS; index++) begin
+      stage_free += int'(!stage_valid[index]);
+    end
+  end
+
+  a_stage_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(lrd_accept) <= stage_free);
+
+  a_held_queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_count <= 2'd2 && (held_count != 2'd2 || lrd_accept == '0));
+
+  a_held_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (held_count != '0 || (lrd_accept & lrd_beat) != '0) |-> held_valid);
+
+  a_mshr_reuse_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lrd_accept[0] && lrd_beat[0] || lrd_accept[1] && lrd_beat[1]) && &mshr_valid
+      && !lrq_valid_o && $countones(
+      lrd_accept & lrd_beat
+  ) == 1 && candidate_valid && !candidate_recalled |=> lrq_valid_o && lrq_tag_o == $past(
+      lrd_accept[0] && lrd_beat[0] ? lrd_tag[0] : lrd_tag[1]
+  ));
+
+  // BANKS
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_bank
+    a_fill_after_readout :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_valid[bank] && fill_ready[bank] |-> !readout_pending[fill_slot[bank]]
+        && engine_busy[fill_slot[bank]]);
+
+    a_readout_of_own_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_valid[bank] |-> engine_busy[read_slot[bank]] && readout_pending[read_slot[bank]]);
+
+    a_readout_data_timing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_expected[bank] |-> data_valid[bank]);
+
+    a_readout_data_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_valid[bank] && read_ready[bank] ##2 1'b1 |-> data_slot[bank] == $past(
+        read_slot[bank], 2
+    ));
+  end
+
+  // RESIDENCY
+  a_filling_own_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      filling_valid |-> engine_busy[filling_slot]);
+
+  a_ready_own_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_valid |-> engine_busy[ready_slot] && !readout_pending[ready_slot]);
+
+  a_readout_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      readout_done_valid |-> readout_pending[readout_done_slot]);
+
+  // WRITE LANES
+  for (genvar lane = 0; lane < ZAM_WB_LANES; lane++) begin : g_wb_lane
+    a_second_beat_follows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lwr_valid[lane] && lwr_ready[lane] && !lwr_beat[lane]
+        |=> lwr_valid[lane] && lwr_beat[lane] && $stable(
+        lwr_tag[lane]
+    ) && $stable(
+        lwr_addr[lane]
+    ));
+
+    a_second_beat_only_after_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lwr_valid[lane] && lwr_beat[lane] |-> $past(
+        lwr_valid[lane]
+    ) && ($past(
+        !lwr_beat[lane] && lwr_ready[lane]
+    ) || $past(
+        lwr_beat[lane] && !lwr_ready[lane]
+    )));
+  end
+
+  a_lanes_carry_other_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &lwr_valid |-> lwr_tag[0] != lwr_tag[1]);
+
+  // REFILL
+  a_refill_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refill_req_valid_i && refill_req_ready_o |-> !engine_busy[refill_req_slot_i]
+      && !(commit && slot == refill_req_slot_i));
+
+endmodule
+
+bind zam_fill_engine zam_fill_engine_chk #(
+    .FILL_BUFFERS(FILL_BUFFERS)
+) u_zam_fill_engine_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .req_valid            (victim.req_valid),
+    .req_line_addr        (victim.req_line_addr),
+    .grant                (victim.grant),
+    .slot                 (victim.slot),
+    .victim_valid         (victim.victim_valid),
+    .victim_line_addr     (victim.victim_line_addr),
+    .slot_busy            (victim.slot_busy),
+    .state                (dir.state),
+    .tag                  (dir.tag),
+    .commit               (commit),
+    .victim_alloc         (victim_alloc),
+    .victim_tag           (victim_tag),
+    .table_valid          (table_valid),
+    .table_line_addr      (table_line_addr),
+    .readout_push_ready   (u_table.readout_push_ready),
+    .table_block_valid    (u_table.block_valid_q),
+    .lrq_valid_o          (lrq_valid_o),
+    .lrq_ready_i          (lrq_ready_i),
+    .lrq_addr_o           (lrq_addr_o),
+    .lrq_tag_o            (lrq_tag_o),
+    .lrd0_valid_i         (lrd0_valid_i),
+    .lrd0_ready_o         (lrd0_ready_o),
+    .lrd0_tag_i           (lrd0_tag_i),
+    .lrd0_beat_i          (lrd0_beat_i),
+    .lrd1_valid_i         (lrd1_valid_i),
+    .lrd1_ready_o         (lrd1_ready_o),
+    .lrd1_tag_i           (lrd1_tag_i),
+    .lrd1_beat_i          (lrd1_beat_i),
+    .mshr_valid           (mshr_valid),
+    .mshr_slot            (mshr_slot),
+    .mshr_beat0           (mshr_beat0),
+    .recall_block_valid_i (recall_block_valid_i),
+    .recall_block_addr_i  (recall_block_addr_i),
+    .stage_valid          (u_stage.valid_q),
+    .held_count           (held_count),
+    .candidate_valid      (u_mshr.candidate_valid_q),
+    .candidate_recalled   (u_mshr.candidate_recalled),
+    .fill_valid           (bank.fill_valid),
+    .fill_slot            (bank.fill_slot),
+    .fill_ready           (bank.fill_ready),
+    .read_valid           (bank.read_valid),
+    .read_slot            (bank.read_slot),
+    .read_ready           (bank.read_ready),
+    .data_valid           (bank.data_valid),
+    .data_slot            (bank.data_slot),
+    .read_expected        (read_expected),
+    .readout_pending      (readout_pending),
+    .filling_valid        (residency.filling_valid),
+    .filling_slot         (residency.filling_slot),
+    .held_valid           (residency.held_valid),
+    .ready_valid          (residency.ready_valid),
+    .ready_slot           (residency.ready_slot),
+    .readout_done_valid   (residency.readout_done_valid),
+    .readout_done_slot    (residency.readout_done_slot),
+    .lwr0_valid_o         (lwr0_valid_o),
+    .lwr0_ready_i         (lwr0_ready_i),
+    .lwr0_addr_o          (lwr0_addr_o),
+    .lwr0_tag_o           (lwr0_tag_o),
+    .lwr0_beat_o          (lwr0_beat_o),
+    .lwr0_data_o          (lwr0_data_o),
+    .lwr0_poison_o        (lwr0_poison_o),
+    .lwr1_valid_o         (lwr1_valid_o),
+    .lwr1_ready_i         (lwr1_ready_i),
+    .lwr1_addr_o          (lwr1_addr_o),
+    .lwr1_tag_o           (lwr1_tag_o),
+    .lwr1_beat_o          (lwr1_beat_o),
+    .lwr1_data_o          (lwr1_data_o),
+    .lwr1_poison_o        (lwr1_poison_o),
+    .lwa_valid_i          (lwa_valid_i),
+    .lwa_ready_o          (lwa_ready_o),
+    .lwa_tag_i            (lwa_tag_i),
+    .refill_req_valid_i   (refill_req_valid_i),
+    .refill_req_ready_o   (refill_req_ready_o),
+    .refill_req_slot_i    (refill_req_slot_i),
+    .recall_wb_valid_i    (recall_wb_valid_i),
+    .recall_wb_ready_o    (recall_wb_ready_o),
+    .recall_wb_line_addr_i(recall_wb_line_addr_i),
+    .recall_wb_poison_i   (recall_wb_poison_i),
+    .recall_wb_tag_o      (recall_wb_tag_o),
+    .wb_ack_valid_o       (wb_ack_valid_o),
+    .perf_fill_o          (perf_fill_o),
+    .perf_write_back_o    (perf_write_back_o)
+);
