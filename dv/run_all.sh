@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Runs each test script given, each in its own build folder, and sums their
-# closing "N passed, N failed" lines. A script that is missing, crashes or
-# prints no closing line counts as a failure.
+# Runs each test script given, each in its own build folder, and counts a
+# script as passed when its closing "N passed, N failed" line shows no
+# failure and it exits 0. A script that is missing, crashes or prints no
+# closing line counts as failed.
 set -u
 build=$1
 shift
@@ -34,12 +35,13 @@ for script in "$@"; do
   pass=$(grep -oE '[0-9]+ passed' <<< "$last" | grep -oE '[0-9]+')
   fail=$(grep -oE '[0-9]+ failed' <<< "$last" | grep -oE '[0-9]+')
   echo "   $last (exit $status)"
-  total_pass=$((total_pass + pass))
-  total_fail=$((total_fail + fail))
-  if [ "$status" -ne 0 ] && [ "$fail" -eq 0 ]; then
-    echo "FAIL $script: exit $status with no failed test"
+  if [ "$status" -ne 0 ] || [ "$fail" -ne 0 ]; then
+    echo "FAIL $script"
     tail -n 20 "$log"
-    broken=$((broken + 1))
+    total_fail=$((total_fail + 1))
+  else
+    echo "PASS $script ($pass checks)"
+    total_pass=$((total_pass + 1))
   fi
 done
 total_fail=$((total_fail + broken))
