@@ -140,9 +140,6 @@ module zam_fill_engine
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker.
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker.
   logic           [     ZAM_SLOTS-1:0]                                   readout_pending;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -159,7 +156,6 @@ module zam_fill_engine
   /* verilator lint_off UNUSEDSIGNAL */
   // Observed by the bound checker.
   logic           [     ZAM_WORDS-1:0]                                   read_expected;
-  logic           [               1:0]                                   held_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [  ZAM_WB_LANES-1:0]                                   lwr_valid;
   logic           [  ZAM_WB_LANES-1:0]                                   lwr_ready;
@@ -279,8 +275,7 @@ module zam_fill_engine
       .fill_sent_o             (perf_fill_o),
       .mshr_valid_o            (mshr_valid),
       .mshr_slot_o             (mshr_slot),
-      .mshr_beat0_o            (mshr_beat0),
-      .held_count_o            (held_count)
+      .mshr_beat0_o            (mshr_beat0)
   );
 
   // FILL STAGING

@@ -37,18 +37,17 @@ module zam_fill_mshr
     output zam_slot_t [ZAM_FILL_LANES-1:0] beat_slot_o,
 
     // RESIDENCY
-    output logic                      filling_valid_o,
-    output zam_slot_t                 filling_slot_o,
-    output logic                      held_valid_o,
-    output zam_slot_t                 held_slot_o,
-    output logic      [ZAM_BEATS-1:0] held_poison_o,
-    output logic                      fill_sent_o,
+    output logic                                          filling_valid_o,
+    output zam_slot_t                                     filling_slot_o,
+    output logic      [ZAM_FILL_LANES-1:0]                held_valid_o,
+    output zam_slot_t [ZAM_FILL_LANES-1:0]                held_slot_o,
+    output logic      [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] held_poison_o,
+    output logic                                          fill_sent_o,
 
     // STATE FOR THE CHECKER
     output logic      [ZAM_MSHRS-1:0] mshr_valid_o,
     output zam_slot_t [ZAM_MSHRS-1:0] mshr_slot_o,
-    output logic      [ZAM_MSHRS-1:0] mshr_beat0_o,
-    output logic      [          1:0] held_count_o
+    output logic      [ZAM_MSHRS-1:0] mshr_beat0_o
 );
 
   // WAITING LINES
@@ -94,12 +93,6 @@ module zam_fill_mshr
   logic [ZAM_FILL_LANES-1:0] last_beat;
   zam_slot_t [ZAM_FILL_LANES-1:0] lane_slot;
   logic [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] lane_poison;
-  logic [1:0] held_count_q;  // held reports waiting
-  zam_slot_t [1:0] held_slot_q;
-  logic [1:0][ZAM_BEATS-1:0] held_poison_q;
-  logic [2:0] held_count_next;
-  zam_slot_t [1:0] held_next_slot;
-  logic [1:0][ZAM_BEATS-1:0] held_next_poison;
   logic filling_valid_q;
   zam_slot_t filling_slot_q;
 
@@ -252,14 +245,11 @@ module zam_fill_mshr
   assign fill_sent_o = lrq_valid_o & lrq_ready_i;
 
   // BEAT ACCEPTANCE
-  // Two last beats can arrive in one cycle but only one held report leaves,
-  // so reports wait in a two-entry queue. The lanes stall for a cycle when
-  // the queue would otherwise overflow.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lrd_ready_q <= 1'b1;
     end else begin
-      lrd_ready_q <= stage_room_i & (held_count_next < 3'd2);
+      lrd_ready_q <= stage_room_i;
     end
   end
 
@@ -308,48 +298,11 @@ module zam_fill_mshr
   end
 
   // HELD LINES
-  // Queued reports go first, then lane 0, then lane 1.
-  always_comb begin
-    zam_slot_t [2:0]                order_slot;
-    logic      [2:0][ZAM_BEATS-1:0] order_poison;
-    logic      [2:0]                count;
-
-    order_slot = '0;
-    order_poison = '0;
-    count = 3'(held_count_q);
-    order_slot[0] = held_slot_q[0];
-    order_slot[1] = held_slot_q[1];
-    order_poison[0] = held_poison_q[0];
-    order_poison[1] = held_poison_q[1];
-    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
-      // The lanes are stalled while two reports wait, so three entries suffice.
-      if (last_beat[lane] && count < 3'd3) begin
-        order_slot[count[1:0]] = lane_slot[lane];
-        order_poison[count[1:0]] = lane_poison[lane];
-        count = count + 3'd1;
-      end
-    end
-
-    held_valid_o = rst_ni & (count != '0);
-    held_slot_o = order_slot[0];
-    held_poison_o = order_poison[0];
-    held_count_next = (count == '0) ? '0 : count - 3'd1;
-    held_next_slot = order_slot[2:1];
-    held_next_poison = order_poison[2:1];
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      held_count_q <= '0;
-    end else begin
-      held_count_q <= held_count_next[1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    held_slot_q   <= held_next_slot;
-    held_poison_q <= held_next_poison;
-  end
+  // Every lane reports its own last beat in the cycle it is accepted. The two
+  // slots of a cycle differ, because every MSHR carries its own slot.
+  assign held_valid_o  = last_beat;
+  assign held_slot_o   = lane_slot;
+  assign held_poison_o = lane_poison;
 
   // SLOT TAKEN BY AN MSHR
   always_ff @(posedge clk_i) begin
@@ -371,6 +324,5 @@ module zam_fill_mshr
   assign mshr_valid_o = mshr_valid_q;
   assign mshr_slot_o = mshr_slot_q;
   assign mshr_beat0_o = mshr_beat0_q;
-  assign held_count_o = held_count_q;
 
 endmodule

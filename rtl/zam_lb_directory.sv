@@ -18,20 +18,20 @@ module zam_lb_directory
     input zam_slot_t      touch_slot_i,
 
     // RESIDENCY
-    input logic                      filling_valid_i,
-    input zam_slot_t                 filling_slot_i,
-    input logic                      held_valid_i,
-    input zam_slot_t                 held_slot_i,
-    input logic      [ZAM_BEATS-1:0] held_poison_i,
-    input logic                      ready_valid_i,
-    input zam_slot_t                 ready_slot_i,
-    input logic                      readout_done_valid_i,
-    input zam_slot_t                 readout_done_slot_i,
-    input logic                      drain_valid_i,
-    input zam_slot_t                 drain_slot_i,
-    input logic                      release_valid_i,
-    input zam_slot_t                 release_slot_i,
-    input logic                      release_refill_i,
+    input logic                                          filling_valid_i,
+    input zam_slot_t                                     filling_slot_i,
+    input logic      [ZAM_FILL_LANES-1:0]                held_valid_i,
+    input zam_slot_t [ZAM_FILL_LANES-1:0]                held_slot_i,
+    input logic      [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] held_poison_i,
+    input logic                                          ready_valid_i,
+    input zam_slot_t                                     ready_slot_i,
+    input logic                                          readout_done_valid_i,
+    input zam_slot_t                                     readout_done_slot_i,
+    input logic                                          drain_valid_i,
+    input zam_slot_t                                     drain_slot_i,
+    input logic                                          release_valid_i,
+    input zam_slot_t                                     release_slot_i,
+    input logic                                          release_refill_i,
 
     // DOUBLE-BIT ERROR FOUND BY A PASS
     input logic                      ecc_poison_valid_i,
@@ -125,8 +125,10 @@ module zam_lb_directory
       state_d[filling_slot_i] = ZAM_SLOT_FILLING;
     end
 
-    if (held_valid_i) begin
-      poison_d[held_slot_i] = held_poison_i;
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      if (held_valid_i[lane]) begin
+        poison_d[held_slot_i[lane]] = held_poison_i[lane];
+      end
     end
 
     if (ready_valid_i) begin

@@ -6,10 +6,10 @@ interface zam_residency_if
   logic                  filling_valid;
   zam_slot_t             filling_slot;
 
-  // last fill beat accepted, the unit holds the line
-  logic                  held_valid;
-  zam_slot_t             held_slot;
-  logic [ZAM_BEATS-1:0]  held_poison;
+  // last fill beat accepted, the unit holds the line, one report per fill lane
+  logic [ZAM_FILL_LANES-1:0]                 held_valid;
+  zam_slot_t [ZAM_FILL_LANES-1:0]            held_slot;
+  logic [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0]  held_poison;
 
   // all eight words are in the banks
   logic                  ready_valid;

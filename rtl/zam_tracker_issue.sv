@@ -12,14 +12,14 @@ module zam_tracker_issue
     input logic                         head_fp_i,
 
     // SLOT CONDITIONS
-    input zam_slot_state_e [ZAM_SLOTS-1:0] slot_state_i,
-    input logic            [ZAM_SLOTS-1:0] recall_block_i,
-    input logic                            bubble_i,
-    input logic                            hold_i,
-    input logic                            held_valid_i,
-    input zam_slot_t                       held_slot_i,
-    input logic                            retire_valid_i,
-    input zam_slot_t                       retire_slot_i,
+    input zam_slot_state_e [     ZAM_SLOTS-1:0] slot_state_i,
+    input logic            [     ZAM_SLOTS-1:0] recall_block_i,
+    input logic                                 bubble_i,
+    input logic                                 hold_i,
+    input logic            [ZAM_FILL_LANES-1:0] held_valid_i,
+    input zam_slot_t       [ZAM_FILL_LANES-1:0] held_slot_i,
+    input logic                                 retire_valid_i,
+    input zam_slot_t                            retire_slot_i,
 
     // SELECTION
     output logic      issue_valid_o,
@@ -81,8 +81,13 @@ module zam_tracker_issue
       for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
         logic issue_here;
         logic retire_here;
+        logic held_here;
         issue_here  = issue_valid_o && grant[slot];
         retire_here = retire_valid_i && (retire_slot_i == ZAM_SLOT_W'(slot));
+        held_here   = 1'b0;
+        for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+          held_here = held_here || (held_valid_i[lane] && (held_slot_i[lane] == ZAM_SLOT_W'(slot)));
+        end
 
         inflight_q[slot] <= inflight_q[slot] + INFLIGHT_W'(issue_here) - INFLIGHT_W'(retire_here);
 
@@ -92,7 +97,7 @@ module zam_tracker_issue
           gap_q[slot] <= gap_q[slot] - GAP_W'(1);
         end
 
-        if (held_valid_i && (held_slot_i == ZAM_SLOT_W'(slot))) begin
+        if (held_here) begin
           owed_q[slot] <= 1'b1;
         end else if (issue_here) begin
           owed_q[slot] <= 1'b0;

@@ -37,17 +37,18 @@ module zam_fill_engine_chk
     input logic                                                 lrd0_ready_o,
     input logic      [     ZAM_MSHR_W-1:0]                      lrd0_tag_i,
     input logic                                                 lrd0_beat_i,
+    input logic                                                 lrd0_poison_i,
     input logic                                                 lrd1_valid_i,
     input logic                                                 lrd1_ready_o,
     input logic      [     ZAM_MSHR_W-1:0]                      lrd1_tag_i,
     input logic                                                 lrd1_beat_i,
+    input logic                                                 lrd1_poison_i,
     input logic      [      ZAM_MSHRS-1:0]                      mshr_valid,
     input zam_slot_t [      ZAM_MSHRS-1:0]                      mshr_slot,
     input logic      [      ZAM_MSHRS-1:0]                      mshr_beat0,
     input logic      [    ZAM_RECALLS-1:0]                      recall_block_valid_i,
     input logic      [    ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] recall_block_addr_i,
     input logic      [   FILL_BUFFERS-1:0]                      stage_valid,
-    input logic      [                1:0]                      held_count,
     input logic                                                 candidate_valid,
     input logic                                                 candidate_recalled,
 
@@ -64,13 +65,15 @@ module zam_fill_engine_chk
     input logic      [ZAM_SLOTS-1:0] readout_pending,
 
     // RESIDENCY
-    input logic      filling_valid,
-    input zam_slot_t filling_slot,
-    input logic      held_valid,
-    input logic      ready_valid,
-    input zam_slot_t ready_slot,
-    input logic      readout_done_valid,
-    input zam_slot_t readout_done_slot,
+    input logic                                          filling_valid,
+    input zam_slot_t                                     filling_slot,
+    input logic      [ZAM_FILL_LANES-1:0]                held_valid,
+    input zam_slot_t [ZAM_FILL_LANES-1:0]                held_slot,
+    input logic      [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] held_poison,
+    input logic                                          ready_valid,
+    input zam_slot_t                                     ready_slot,
+    input logic                                          readout_done_valid,
+    input zam_slot_t                                     readout_done_slot,
 
     // WRITE-BACK LANES AND ACKNOWLEDGE
     input logic                       lwr0_valid_o,
@@ -108,6 +111,9 @@ module zam_fill_engine_chk
   logic [ZAM_FILL_LANES-1:0] lrd_accept;
   logic [ZAM_FILL_LANES-1:0][ZAM_MSHR_W-1:0] lrd_tag;
   logic [ZAM_FILL_LANES-1:0] lrd_beat;
+  logic [ZAM_FILL_LANES-1:0] lrd_poison;
+  logic [ZAM_FILL_LANES-1:0] lrd_last;
+  logic [ZAM_MSHRS-1:0] beat0_poison_q;  // poison of each MSHR's beat 0
   logic [ZAM_WB_LANES-1:0] lwr_valid;
   logic [ZAM_WB_LANES-1:0] lwr_ready;
   logic [ZAM_WB_LANES-1:0][ZAM_WB_TAG_W-1:0] lwr_tag;
@@ -125,10 +131,14 @@ module zam_fill_engine_chk
   logic lane_in_table_ok;
   logic ack_accept;
   int stage_free;
+  logic stage_room_q;
+  int held_backlog_q;
 
   assign lrd_accept = {lrd1_valid_i & lrd1_ready_o, lrd0_valid_i & lrd0_ready_o};
   assign lrd_tag = {lrd1_tag_i, lrd0_tag_i};
   assign lrd_beat = {lrd1_beat_i, lrd0_beat_i};
+  assign lrd_poison = {lrd1_poison_i, lrd0_poison_i};
+  assign lrd_last = lrd_accept & lrd_beat;
   assign lwr_valid = {lwr1_valid_o, lwr0_valid_o};
   assign lwr_ready = {lwr1_ready_i, lwr0_ready_i};
   assign lwr_tag = {lwr1_tag_o, lwr0_tag_o};
@@ -182,7 +192,7 @@ module zam_fill_engine_chk
   assert property (@(posedge clk_i) !rst_ni |-> !lrq_valid_o && !lrd0_ready_o && !lrd1_ready_o
       && !lwr0_valid_o && !lwr1_valid_o && !lwa_ready_o && !refill_req_ready_o
       && !recall_wb_ready_o && !grant && fill_valid == '0 && read_valid == '0 && !filling_valid
-      && !held_valid && !ready_valid && !readout_done_valid && !wb_ack_valid_o && !perf_fill_o
+      && held_valid == '0 && !ready_valid && !readout_done_valid && !wb_ack_valid_o && !perf_fill_o
       && !perf_write_back_o);
 
   // VICTIM CHOICE
@@ -353,21 +363,59 @@ module zam_fill_engine_chk
   a_stage_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(lrd_accept) <= stage_free);
 
-  a_held_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_count <= 2'd2 && (held_count != 2'd2 || lrd_accept == '0));
+  // HELD REPORTS
+  // Every last beat is reported on its own lane in the cycle it is accepted.
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      if (lrd_accept[lane] && !lrd_beat[lane]) begin
+        beat0_poison_q[lrd_tag[lane]] <= lrd_poison[lane];
+      end
+    end
+  end
 
-  a_held_reported :
+  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held
+    a_held_on_last_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_valid[lane] == lrd_last[lane]);
+
+    a_held_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_valid[lane] |-> held_slot[lane] == mshr_slot[lrd_tag[lane]]
+        && held_poison[lane] == {lrd_poison[lane], beat0_poison_q[lrd_tag[lane]]});
+  end
+
+  a_held_slots_differ :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (held_count != '0 || (lrd_accept & lrd_beat) != '0) |-> held_valid);
+      &held_valid |-> held_slot[0] != held_slot[1]);
+
+  // A fill takes two beats on one lane and at most ZAM_MSHRS are outstanding,
+  // so held reports outrun one per cycle by at most half that many. The log
+  // queue for poisoned fills at the top is sized by this bound.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_backlog_q <= '0;
+    end else if (held_backlog_q + $countones(held_valid) > 0) begin
+      held_backlog_q <= held_backlog_q + $countones(held_valid) - 1;
+    end
+  end
+
+  a_held_backlog_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_backlog_q <= int'(ZAM_MSHRS / 2));
+
+  // Beats are refused only while fill staging is short of room.
+  always_ff @(posedge clk_i) begin
+    stage_room_q <= stage_free - $countones(lrd_accept) >= int'(ZAM_FILL_LANES);
+  end
+
+  a_lanes_ready_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && stage_room_q |-> lrd0_ready_o && lrd1_ready_o);
 
   a_mshr_reuse_next_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lrd_accept[0] && lrd_beat[0] || lrd_accept[1] && lrd_beat[1]) && &mshr_valid
-      && !lrq_valid_o && $countones(
-      lrd_accept & lrd_beat
-  ) == 1 && candidate_valid && !candidate_recalled |=> lrq_valid_o && lrq_tag_o == $past(
-      lrd_accept[0] && lrd_beat[0] ? lrd_tag[0] : lrd_tag[1]
+      lrd_last != '0 && &mshr_valid && !lrq_valid_o && candidate_valid && !candidate_recalled
+      |=> lrq_valid_o && lrq_tag_o == $past(
+      lrd_last[0] ? lrd_tag[0] : lrd_tag[1]
   ));
 
   // BANKS
@@ -467,17 +515,18 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .lrd0_ready_o         (lrd0_ready_o),
     .lrd0_tag_i           (lrd0_tag_i),
     .lrd0_beat_i          (lrd0_beat_i),
+    .lrd0_poison_i        (lrd0_poison_i),
     .lrd1_valid_i         (lrd1_valid_i),
     .lrd1_ready_o         (lrd1_ready_o),
     .lrd1_tag_i           (lrd1_tag_i),
     .lrd1_beat_i          (lrd1_beat_i),
+    .lrd1_poison_i        (lrd1_poison_i),
     .mshr_valid           (mshr_valid),
     .mshr_slot            (mshr_slot),
     .mshr_beat0           (mshr_beat0),
     .recall_block_valid_i (recall_block_valid_i),
     .recall_block_addr_i  (recall_block_addr_i),
     .stage_valid          (u_stage.valid_q),
-    .held_count           (held_count),
     .candidate_valid      (u_mshr.candidate_valid_q),
     .candidate_recalled   (u_mshr.candidate_recalled),
     .fill_valid           (bank.fill_valid),
@@ -493,6 +542,8 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .filling_valid        (residency.filling_valid),
     .filling_slot         (residency.filling_slot),
     .held_valid           (residency.held_valid),
+    .held_slot            (residency.held_slot),
+    .held_poison          (residency.held_poison),
     .ready_valid          (residency.ready_valid),
     .ready_slot           (residency.ready_slot),
     .readout_done_valid   (residency.readout_done_valid),

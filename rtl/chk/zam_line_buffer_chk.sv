@@ -20,15 +20,17 @@ module zam_line_buffer_chk
     input logic             fp_out_valid_i,
 
     // DIRECTORY
-    input zam_slot_state_e [ZAM_SLOTS-1:0] state_i,
-    input logic                            alloc_valid_i,
-    input zam_slot_t                       alloc_slot_i,
-    input zam_line_addr_t                  alloc_line_addr_i,
-    input logic            [ ZAM_WAYS-1:0] lookup_way_hit_i,
-    input logic                            readout_done_valid_i,
-    input zam_slot_t                       readout_done_slot_i,
-    input logic                            release_valid_i,
-    input zam_slot_t                       release_slot_i,
+    input zam_slot_state_e [     ZAM_SLOTS-1:0] state_i,
+    input logic                                 alloc_valid_i,
+    input zam_slot_t                            alloc_slot_i,
+    input zam_line_addr_t                       alloc_line_addr_i,
+    input logic            [      ZAM_WAYS-1:0] lookup_way_hit_i,
+    input logic                                 readout_done_valid_i,
+    input zam_slot_t                            readout_done_slot_i,
+    input logic                                 release_valid_i,
+    input zam_slot_t                            release_slot_i,
+    input logic            [ZAM_FILL_LANES-1:0] held_valid_i,
+    input zam_slot_t       [ZAM_FILL_LANES-1:0] held_slot_i,
 
     // BANK PORTS
     input logic      [ZAM_WORDS-1:0] fill_valid_i,
@@ -258,6 +260,15 @@ module zam_line_buffer_chk
   a_lookup_unique :
   assert property ($onehot0(lookup_way_hit_i));
 
+  // Both fill lanes may report a held line in one cycle, never the same slot.
+  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held
+    a_held_while_filling :
+    assert property (held_valid_i[lane] |-> state_i[held_slot_i[lane]] == ZAM_SLOT_FILLING);
+  end
+
+  a_held_slots_differ :
+  assert property (&held_valid_i |-> held_slot_i[0] != held_slot_i[1]);
+
   // WATCH
   a_arm_only_wait :
   assert property (arm_valid_i |-> write_stage_valid
@@ -305,6 +316,8 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .readout_done_slot_i (residency.readout_done_slot),
     .release_valid_i     (residency.release_valid),
     .release_slot_i      (residency.release_slot),
+    .held_valid_i        (residency.held_valid),
+    .held_slot_i         (residency.held_slot),
     .fill_valid_i        (bank.fill_valid),
     .fill_slot_i         (bank.fill_slot),
     .fill_ready_i        (bank.fill_ready),

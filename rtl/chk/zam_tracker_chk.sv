@@ -37,21 +37,21 @@ module zam_tracker_chk
     input zam_slot_t                         retire_slot_i,
 
     // RESIDENCY AND RECALL
-    input logic                           held_valid_i,
-    input zam_slot_t                      held_slot_i,
-    input logic                           drain_valid_i,
-    input zam_slot_t                      drain_slot_i,
-    input logic                           release_valid_i,
-    input zam_slot_t                      release_slot_i,
-    input logic                           release_refill_i,
-    input logic           [ZAM_SLOTS-1:0] recall_block_i,
-    input logic           [ZAM_SLOTS-1:0] inflight_zero_i,
-    input logic           [ZAM_SLOTS-1:0] first_pass_owed_i,
-    input logic                           refill_read_i,
-    input logic                           refill_valid_i,
-    input logic                           refill_ready_i,
-    input zam_slot_t                      refill_slot_i,
-    input zam_line_addr_t                 refill_line_addr_i,
+    input logic           [ZAM_FILL_LANES-1:0] held_valid_i,
+    input zam_slot_t      [ZAM_FILL_LANES-1:0] held_slot_i,
+    input logic                                drain_valid_i,
+    input zam_slot_t                           drain_slot_i,
+    input logic                                release_valid_i,
+    input zam_slot_t                           release_slot_i,
+    input logic                                release_refill_i,
+    input logic           [     ZAM_SLOTS-1:0] recall_block_i,
+    input logic           [     ZAM_SLOTS-1:0] inflight_zero_i,
+    input logic           [     ZAM_SLOTS-1:0] first_pass_owed_i,
+    input logic                                refill_read_i,
+    input logic                                refill_valid_i,
+    input logic                                refill_ready_i,
+    input zam_slot_t                           refill_slot_i,
+    input zam_line_addr_t                      refill_line_addr_i,
 
     // ENTRY RELEASE
     input logic       free_valid_i,
@@ -218,8 +218,21 @@ module zam_tracker_chk
                               first_pass_owed_i[slot]));
   end
 
-  a_held_with_chain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) held_valid_i |-> chain_nonempty_i[held_slot_i]);
+  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held
+    a_held_with_chain :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_valid_i[lane] |-> chain_nonempty_i[held_slot_i[lane]]);
+
+    a_held_sets_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_valid_i[lane] |=> first_pass_owed_i[$past(
+        held_slot_i[lane]
+    )]);
+  end
+
+  a_held_slots_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      &held_valid_i |-> held_slot_i[0] != held_slot_i[1]);
 
   a_drain_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -31,6 +31,7 @@ module tb_fill_engine #(
     int busy_max;
     int random_busy_percent;
     bit exact_timing;         // 40-cycle fills, lane by cycle parity
+    bit paired_last_beats;    // with exact timing, last beats of eight fills meet on both lanes
     bit check_reuse;
   } knobs_t;
 
@@ -234,7 +235,6 @@ module tb_fill_engine #(
   line_data_t fill_data[ZAM_SLOTS];
   logic [ZAM_BEATS-1:0] fill_poison[ZAM_SLOTS];
   bit held_seen[ZAM_SLOTS];
-  int held_due[ZAM_SLOTS];  // latest cycle for the held report, -1 when none is owed
 
   // LLC MODEL
   line_data_t llc_data[zam_line_addr_t];
@@ -289,6 +289,9 @@ module tb_fill_engine #(
   int hold_cycles;
   int reuse_checks;
   int beats_before_readout;
+  int paired_held;  // cycles with a last beat on both lanes
+  int burst_count;  // ReadUniques of the current group of paired fills
+  int burst_release;  // cycle the group's last beats are due
 
   task automatic check(bit condition, string what);
     if (condition) begin
@@ -413,7 +416,6 @@ module tb_fill_engine #(
       words_written[slot] = '0;
       beats_taken[slot] = '0;
       held_seen[slot] = 1'b0;
-      held_due[slot] = -1;
     end
     resident.delete();
     request_valid = 1'b0;
@@ -700,7 +702,7 @@ module tb_fill_engine #(
     check(
         !lrq_valid && lrd_ready == '0 && lwr_valid == '0 && !lwa_ready && !refill_ready
           && !recall_wb_ready && !victim_if.grant && bank_if.fill_valid == '0
-          && bank_if.read_valid == '0 && !res_if.filling_valid && !res_if.held_valid
+          && bank_if.read_valid == '0 && !res_if.filling_valid && res_if.held_valid == '0
           && !res_if.ready_valid && !res_if.readout_done_valid && !ack_valid && !perf_fill
           && !perf_write_back,
         "valid or ready output during reset");
@@ -834,6 +836,14 @@ module tb_fill_engine #(
       beat_item_t item;
       if (!knobs.exact_timing) first += $urandom_range(knobs.fill_extra_delay);
       second = first + 1 + (knobs.exact_timing ? 0 : $urandom_range(knobs.beat_gap));
+      // Groups of eight fills, four per lane, whose last beats come together,
+      // so both lanes carry a last beat for several cycles in a row.
+      if (knobs.paired_last_beats) begin
+        if (burst_count % 8 == 0) burst_release = cycle + FillLatency + 8;
+        lane   = burst_count % 2;
+        second = (burst_release > first) ? burst_release : first + 1;
+        burst_count++;
+      end
       requests[lrq_tag].lane = lane;
       item.tag = int'(lrq_tag);
       item.due = first;
@@ -863,9 +873,14 @@ module tb_fill_engine #(
       end
     end
     reuse_tag.delete();
+    if (lrd_valid == 2'b11 && lrd_ready == 2'b11 && lrd_beat == 2'b11) paired_held++;
     for (int lane = 0; lane < 2; lane++) begin
       int tag;
       int slot;
+      if (!(lrd_valid[lane] && lrd_ready[lane] && lrd_beat[lane])) begin
+        check(!res_if.held_valid[lane], $sformatf(
+              "held report on lane %0d without a last beat", lane));
+      end
       if (!(lrd_valid[lane] && lrd_ready[lane])) continue;
       tag = int'(lrd_tag[lane]);
       lane_busy[lane] = 1'b0;
@@ -878,8 +893,15 @@ module tb_fill_engine #(
       end else begin
         check(requests[tag].first_taken, "beat 1 before beat 0");
         beats_taken[slot][1] = 1'b1;
-        requests[tag].valid = 1'b0;
-        held_due[slot] = cycle + 2;
+        requests[tag].valid  = 1'b0;
+
+        // the line is held from this cycle, reported on the lane of its last beat
+        check(res_if.held_valid[lane] && res_if.held_slot[lane] == zam_slot_t'(slot), $sformatf(
+              "no held report for slot %0d on lane %0d", slot, lane));
+        check(res_if.held_poison[lane] == fill_poison[slot], "held poison");
+        check(in_fill[slot] && !held_seen[slot], "held twice");
+        held_seen[slot]   = 1'b1;
+        slot_poison[slot] = fill_poison[slot];
         reuse_tag.push_back(tag);
         freed++;
       end
@@ -932,20 +954,6 @@ module tb_fill_engine #(
   endtask
 
   task automatic observe_residency();
-    if (res_if.held_valid) begin
-      int slot = int'(res_if.held_slot);
-      check(in_fill[slot] && beats_taken[slot] == '1 && !held_seen[slot], "held without last beat");
-      check(res_if.held_poison == fill_poison[slot], "held poison");
-      held_seen[slot] = 1'b1;
-      held_due[slot] = -1;
-      slot_poison[slot] = res_if.held_poison;
-    end
-    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-      if (held_due[slot] >= 0 && held_due[slot] <= cycle) begin
-        check(1'b0, $sformatf("held report late for slot %0d", slot));
-        held_due[slot] = -1;
-      end
-    end
     if (res_if.filling_valid) begin
       int slot = int'(res_if.filling_slot);
       check(in_fill[slot] && slot_state[slot] == ZAM_SLOT_NEED_FILL,
@@ -1146,6 +1154,7 @@ module tb_fill_engine #(
     value.busy_max = 20;
     value.random_busy_percent = 1;
     value.exact_timing = 1'b0;
+    value.paired_last_beats = 1'b0;
     value.check_reuse = 1'b0;
     return value;
   endfunction
@@ -1234,6 +1243,9 @@ module tb_fill_engine #(
     poisoned_write_backs = 0;
     reuse_checks = 0;
     beats_before_readout = 0;
+    paired_held = 0;
+    burst_count = 0;
+    burst_release = 0;
     measuring = 1'b0;
     read_stall = 1'b0;
     for (int set = 0; set < ZAM_SETS; set++) set_plru[set] = ZAM_PLRU_W'($urandom());
@@ -1284,6 +1296,8 @@ module tb_fill_engine #(
     run(1000);
     drain(400);
     final_checks("random");
+    check(paired_held > 20, $sformatf(
+          "random traffic had last beats on both lanes in only %0d cycles", paired_held));
 
     // Miss stream without backpressure, lines spread over the sets
     apply_reset(2);
@@ -1310,6 +1324,23 @@ module tb_fill_engine #(
     drain(300);
     final_checks("miss stream, random sets");
 
+    // Last beats on both lanes in one cycle, several cycles in a row, with
+    // the ports free: no beat may wait
+    apply_reset(2);
+    knobs = stream_knobs(100, 1'b1);
+    knobs.paired_last_beats = 1'b1;
+    burst_count = 0;
+    begin
+      int paired_before;
+      paired_before = paired_held;
+      measure("paired last beats", 3000, 100, 1'b0);
+      check(stalled_beats == 0, $sformatf("paired last beats stalled %0d beats", stalled_beats));
+      check(paired_held - paired_before > 1000, $sformatf(
+            "only %0d cycles with a last beat on both lanes", paired_held - paired_before));
+    end
+    drain(300);
+    final_checks("paired last beats");
+
     check(grants > 1000 && victims > 500, "too few victims");
     check(table_waits > 10, "no ReadUnique held back by the table");
     check(recall_write_backs > 10 && refills > 3, "too few recall write-backs or refills");
@@ -1318,8 +1349,9 @@ module tb_fill_engine #(
     check(beats_before_readout > 10, "no fill beat arrived before its victim readout");
     $display("%0d grants, %0d victims, %0d table waits, %0d recall write-backs, %0d refills,",
              grants, victims, table_waits, recall_write_backs, refills,
-             " %0d poisoned write-backs, %0d reuse checks, %0d beats before readout",
-             poisoned_write_backs, reuse_checks, beats_before_readout);
+             " %0d poisoned write-backs, %0d reuse checks, %0d beats before readout,",
+             poisoned_write_backs, reuse_checks, beats_before_readout,
+             " %0d cycles with a last beat on both lanes", paired_held);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fill_engine failed");
     $finish;

@@ -562,6 +562,7 @@ module tb_line_buffer;
     int             readouts_left;
     bit             readout_done_sent;
     bit             filling_sent;
+    int             filling_at;
     int             words_pushed;
     int             words_written;
     bit             held_sent;
@@ -585,18 +586,20 @@ module tb_line_buffer;
     bit          poison;
   } readout_expect_t;
 
-  fill_word_t            fill_q               [ZAM_WORDS] [$];
-  zam_slot_t             readout_q            [ZAM_WORDS] [$];
-  readout_expect_t       readout_exp_q        [ZAM_WORDS] [$];
-  readout_expect_t       recall_exp_q         [ZAM_WORDS] [$];
-  int                    fill_wait            [ZAM_WORDS];
-  int                    read_wait            [ZAM_WORDS];
-  int                    recall_wait          [ZAM_WORDS];
+  fill_word_t            fill_q               [     ZAM_WORDS] [$];
+  zam_slot_t             readout_q            [     ZAM_WORDS] [$];
+  readout_expect_t       readout_exp_q        [     ZAM_WORDS] [$];
+  readout_expect_t       recall_exp_q         [     ZAM_WORDS] [$];
+  int                    fill_wait            [     ZAM_WORDS];
+  int                    read_wait            [     ZAM_WORDS];
+  int                    recall_wait          [     ZAM_WORDS];
   int                    max_fill_wait;
   int                    max_read_wait;
   int                    max_recall_wait;
   int                    fill_percent;
   int                    poison_percent;
+  bit                    held_in_pairs;
+  int                    held_pairs;
 
   // Residency events of this cycle, applied to the model after the checks.
   bit                    ev_alloc;
@@ -604,9 +607,9 @@ module tb_line_buffer;
   zam_line_addr_t        ev_alloc_line;
   bit                    ev_filling;
   int                    ev_filling_slot;
-  bit                    ev_held;
-  int                    ev_held_slot;
-  logic            [1:0] ev_held_poison;
+  bit                    ev_held              [ZAM_FILL_LANES];
+  int                    ev_held_slot         [ZAM_FILL_LANES];
+  logic            [1:0] ev_held_poison       [ZAM_FILL_LANES];
   bit                    ev_ready;
   int                    ev_ready_slot;
   bit                    ev_readout_done;
@@ -646,6 +649,7 @@ module tb_line_buffer;
     job.readouts_left = 0;
     job.readout_done_sent = 1'b1;
     job.filling_sent = 1'b0;
+    job.filling_at = 0;
     job.words_pushed = 0;
     job.words_written = 0;
     job.held_sent = 1'b0;
@@ -657,16 +661,17 @@ module tb_line_buffer;
     fill_jobs.push_back(job);
   endtask
 
-  // One event of each kind per cycle, as on the residency port.
+  // One event of each kind per cycle, as on the residency port, except held
+  // reports, which come one per fill lane.
   task automatic step_fill_jobs();
     bit alloc_taken;
     bit filling_taken;
-    bit held_taken;
     bit ready_taken;
     bit done_taken;
+    int held_candidates [$];
+    int held_lane_first;
     alloc_taken = 1'b0;
     filling_taken = 1'b0;
-    held_taken = 1'b0;
     ready_taken = 1'b0;
     done_taken = 1'b0;
 
@@ -711,6 +716,7 @@ module tb_line_buffer;
             ev_filling = 1'b1;
             ev_filling_slot = slot;
             fill_jobs[index].filling_sent = 1'b1;
+            fill_jobs[index].filling_at = now;
           end
           // Fill words, possibly ahead of the readout
           if (fill_jobs[index].filling_sent && fill_jobs[index].words_pushed < ZAM_WORDS
@@ -722,18 +728,14 @@ module tb_line_buffer;
             fill_q[word].push_back('{slot, zam_slot_t'(slot), fill_jobs[index].data[word]});
             fill_jobs[index].words_pushed++;
           end
-          // Last beat accepted
-          if (fill_jobs[index].filling_sent && !fill_jobs[index].held_sent && !held_taken
-              && $urandom_range(
+          // Last beat accepted, at the earliest in the cycle after the MSHR took the slot
+          if (fill_jobs[index].filling_sent && fill_jobs[index].filling_at < now
+              && !fill_jobs[index].held_sent && (held_in_pairs || $urandom_range(
                   3
-              ) == 0) begin
-            held_taken = 1'b1;
-            ev_held = 1'b1;
-            ev_held_slot = slot;
-            ev_held_poison = fill_jobs[index].poison;
-            fill_jobs[index].held_sent = 1'b1;
+              ) == 0)) begin
+            held_candidates.push_back(index);
           end
-          // All words in the banks
+          // All words in the banks, at the earliest in the cycle after the held report
           if (fill_jobs[index].held_sent && fill_jobs[index].words_written == ZAM_WORDS
               && fill_jobs[index].readout_done_sent && !ready_taken) begin
             ready_taken = 1'b1;
@@ -744,6 +746,22 @@ module tb_line_buffer;
         end
       endcase
     end
+
+    // Two fills can complete in one cycle, on the two lanes in either order.
+    held_candidates.shuffle();
+    if (held_in_pairs && held_candidates.size() < 2) held_candidates.delete();
+    for (int rank = 0; rank < held_candidates.size() && rank < ZAM_FILL_LANES; rank++) begin
+      int index;
+      int lane;
+      index = held_candidates[rank];
+      lane  = (rank == 0) ? $urandom_range(1) : 1 - held_lane_first;
+      if (rank == 0) held_lane_first = lane;
+      ev_held[lane] = 1'b1;
+      ev_held_slot[lane] = fill_jobs[index].slot;
+      ev_held_poison[lane] = fill_jobs[index].poison;
+      fill_jobs[index].held_sent = 1'b1;
+    end
+    if (held_candidates.size() >= 2) held_pairs++;
   endtask
 
   // RECALL ENGINE MODEL
@@ -887,7 +905,7 @@ module tb_line_buffer;
   task automatic clear_events();
     ev_alloc = 1'b0;
     ev_filling = 1'b0;
-    ev_held = 1'b0;
+    ev_held = '{default: 1'b0};
     ev_ready = 1'b0;
     ev_readout_done = 1'b0;
     ev_drain = 1'b0;
@@ -900,9 +918,11 @@ module tb_line_buffer;
     dir_if.alloc_line_addr = ev_alloc_line;
     res_if.filling_valid = ev_filling;
     res_if.filling_slot = zam_slot_t'(ev_filling_slot);
-    res_if.held_valid = ev_held;
-    res_if.held_slot = zam_slot_t'(ev_held_slot);
-    res_if.held_poison = ev_held_poison;
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      res_if.held_valid[lane]  = ev_held[lane];
+      res_if.held_slot[lane]   = zam_slot_t'(ev_held_slot[lane]);
+      res_if.held_poison[lane] = ev_held_poison[lane];
+    end
     res_if.ready_valid = ev_ready;
     res_if.ready_slot = zam_slot_t'(ev_ready_slot);
     res_if.readout_done_valid = ev_readout_done;
@@ -1258,7 +1278,9 @@ module tb_line_buffer;
     end
     if (ev_readout_done) m_readout_wait[ev_readout_done_slot] = 1'b0;
     if (ev_filling) m_state[ev_filling_slot] = ZAM_SLOT_FILLING;
-    if (ev_held) m_poison[ev_held_slot] = ev_held_poison;
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      if (ev_held[lane]) m_poison[ev_held_slot[lane]] = ev_held_poison[lane];
+    end
     if (ev_ready) begin
       m_state[ev_ready_slot] = ZAM_SLOT_VALID;
       m_stop[ev_ready_slot]  = 1'b0;
@@ -1725,6 +1747,8 @@ module tb_line_buffer;
     local_percent = 50;
     fill_percent = 60;
     poison_percent = 0;
+    held_in_pairs = 1'b0;
+    held_pairs = 0;
     scripted_valid = 1'b0;
     max_fill_wait = 0;
     max_read_wait = 0;
@@ -1812,10 +1836,30 @@ module tb_line_buffer;
     drain(500);
     end_phase();
 
+    begin_phase("two fills held in one cycle");
+    held_pairs = 0;
+    held_in_pairs = 1'b1;
+    poison_percent = 50;
+    for (int trial = 0; trial < 16; trial++) start_fill(find_valid_slot(-1), 1'b0);
+    drain(2000);
+    held_in_pairs = 1'b0;
+    if (held_pairs != 8)
+      fail($sformatf("%0d cycles with two held reports, expected 8", held_pairs));
+    poison_percent = 10;
+    issue_mode = 1;
+    issue_percent = 80;
+    local_slots.delete();
+    idle(600);
+    drain(500);
+    end_phase();
+
     begin_phase("random mix with fills and recalls");
     poison_percent = 5;
+    held_pairs = 0;
     for (int index = 0; index < 4; index++) local_slots.push_back(find_valid_slot(-1));
     random_traffic(12000, 60, 10, -1);
+    $display("  %0d cycles with two held reports", held_pairs);
+    if (held_pairs < 5) fail($sformatf("only %0d cycles with two held reports", held_pairs));
     end_phase();
 
     begin_phase("reset in mid-traffic");

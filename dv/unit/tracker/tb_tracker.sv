@@ -189,6 +189,7 @@ module tb_tracker;
   int perf_hold_count = 0;
   int recalls_done = 0;
   int refills_done = 0;
+  int held_pairs = 0;  // cycles with a held report on both fill lanes
   int max_group = 0;
 
   // DIRECTED OBSERVATIONS
@@ -517,7 +518,7 @@ module tb_tracker;
     bubble_prev = 1'b0;
     chain.valid <= 1'b0;
     residency.filling_valid <= 1'b0;
-    residency.held_valid <= 1'b0;
+    residency.held_valid <= '0;
     residency.ready_valid <= 1'b0;
     residency.readout_done_valid <= 1'b0;
     residency.drain_valid <= 1'b0;
@@ -647,7 +648,10 @@ module tb_tracker;
         $display("%0d: release refill %0d", cycle, residency.release_refill);
       if (residency.drain_valid && residency.drain_slot == trace_slot)
         $display("%0d: drain", cycle);
-      if (residency.held_valid && residency.held_slot == trace_slot) $display("%0d: held", cycle);
+      for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+        if (residency.held_valid[lane] && residency.held_slot[lane] == trace_slot)
+          $display("%0d: held on lane %0d", cycle, lane);
+      end
       if (dir.alloc_valid && dir.alloc_slot == trace_slot)
         $display("%0d: alloc line %h", cycle, chain.req.line_addr);
       if (!rst_n) $display("%0d: reset", cycle);
@@ -665,14 +669,19 @@ module tb_tracker;
     end
 
     // FILL AND RECALL EVENTS OF THIS CYCLE
-    if (residency.held_valid) begin
-      model_owed[residency.held_slot] = 1'b1;
-      acquisition_passes[residency.held_slot] = 0;
-      if (recall_on_held && recall_phase[residency.held_slot] == 0) begin
-        recall_phase[residency.held_slot] = 1;
-        recall_block_q[residency.held_slot] <= 1'b1;
+    // Both fill lanes can report a held line in one cycle.
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      zam_slot_t slot;
+      if (!residency.held_valid[lane]) continue;
+      slot = residency.held_slot[lane];
+      model_owed[slot] = 1'b1;
+      acquisition_passes[slot] = 0;
+      if (recall_on_held && recall_phase[slot] == 0) begin
+        recall_phase[slot] = 1;
+        recall_block_q[slot] <= 1'b1;
       end
     end
+    held_pairs += int'(&residency.held_valid);
     release_now = residency.release_valid;
 
     // APPEND
@@ -978,15 +987,18 @@ module tb_tracker;
   endtask
 
   // FILL STAND-IN
+  // Up to two fills become held in one cycle, one on each lane.
   task automatic fill_step();
     bit filling_sent;
-    bit held_sent;
+    int held_sent;
+    int first_lane;
     bit ready_sent;
     filling_sent = 1'b0;
-    held_sent = 1'b0;
+    held_sent = 0;
+    first_lane = $urandom_range(0, 1);
     ready_sent = 1'b0;
     residency.filling_valid <= 1'b0;
-    residency.held_valid <= 1'b0;
+    residency.held_valid <= '0;
     residency.ready_valid <= 1'b0;
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
       if (fill_phase[slot] != 0 && fill_timer[slot] > 0) fill_timer[slot]--;
@@ -997,11 +1009,14 @@ module tb_tracker;
         dir_state_q[slot] <= ZAM_SLOT_FILLING;
         fill_phase[slot] = 2;
         fill_timer[slot] = $urandom_range(1, 4);
-      end else if (fill_phase[slot] == 2 && fill_timer[slot] == 0 && !held_sent) begin
-        held_sent = 1'b1;
-        residency.held_valid  <= 1'b1;
-        residency.held_slot   <= ZAM_SLOT_W'(slot);
-        residency.held_poison <= '0;
+      end else if (fill_phase[slot] == 2 && fill_timer[slot] == 0 && held_sent < ZAM_FILL_LANES)
+          begin
+        int lane;
+        lane = (held_sent == 0) ? first_lane : 1 - first_lane;
+        held_sent++;
+        residency.held_valid[lane]  <= 1'b1;
+        residency.held_slot[lane]   <= ZAM_SLOT_W'(slot);
+        residency.held_poison[lane] <= 2'($urandom_range(0, 3));
         fill_phase[slot] = 3;
         fill_timer[slot] = $urandom_range(1, 4);
       end else if (fill_phase[slot] == 3 && fill_timer[slot] == 0 && !ready_sent) begin
@@ -1471,6 +1486,9 @@ module tb_tracker;
       end
       1: return ACT_DRAIN;
       2: begin
+        // both slots of a cycle with two held reports owe their first pass
+        expect_true(held_pairs >= 10, $sformatf(
+                    "only %0d cycles with two held reports under recall", held_pairs));
         recall_on_held = 1'b0;
         p_recall = 60;
         defer_release_state = 1'b1;
@@ -1715,7 +1733,7 @@ module tb_tracker;
              cover_clash, cover_reclaim, cover_closing);
     $display("corners: %0d issue and append on one slot, %0d refill reads, %0d forwarded folds",
              cover_pop_push, cover_refill_read, cover_forward);
-    $display("corners: %0d full groups", cover_full);
+    $display("corners: %0d full groups, %0d cycles with two held reports", cover_full, held_pairs);
     $display("%s: %0d appends, %0d passes, %0d merged, %0d hold cycles, %0d recalls, %0d checks",
              test_name, appends, passes, merged_members, hold_cycles, recalls_done, checks);
     if (errors == 0) $display("PASS %s", test_name);
