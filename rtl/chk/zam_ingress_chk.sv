@@ -117,10 +117,7 @@ module zam_ingress_chk
   a_chain_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chain_valid |->
-      ({chain_req.word[0], chain_req.byte_offset}
-       & 4'(zam_size_bytes(
-      chain_req.size
-  ) >> 1)) == '0);
+      ({chain_req.word[0], chain_req.byte_offset} & ((4'd1 << chain_req.size) - 4'd1)) == '0);
 
   a_chain_fp_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
