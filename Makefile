@@ -6,7 +6,7 @@ PLATFORM_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 TOP          := zam_top
 RTL_FILES    := $(shell sed -e 's/\#.*//' rtl/zam.f 2>/dev/null)
 MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
-UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh
+UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv/run_tests.sh
 export TMPDIR := /tmp
 
 .PHONY: all ci lint elab test mutants model clean

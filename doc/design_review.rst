@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan followed. Every fault they could show with a concrete case is listed here with its fix and the test or run that covers it. Where the covering test has not been written yet, the row says so.
+The architecture plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan followed. Every fault they could show with a concrete case is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test`` unless it is a protocol model, which runs in ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -17,62 +17,62 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - The last op of way V issues and empties its chain. A miss in the next cycle picks V as victim, and the readout reads the word before the pass writes it, so the write-back loses the update.
      - data corruption
      - A per-slot count of passes in flight keeps the way busy for victim choice until the pass leaves the write stage.
-     - Tracker unit test (slot busy while a pass is in flight). Line buffer checker: no readout or fill write on a slot with a pass in flight. Top-level directed test ``victim_after_last_pass``: not yet written.
+     - Tracker unit test (slot busy while a pass is in flight). Line buffer checker: no readout or fill write on a slot with a pass in flight. Top-level test ``victim_after_last_pass``.
    * - 2
      - Dirty line L is chosen as victim and recalled before its readout. Nothing showed L as held, so the recall was answered "not present" while the write-back was still to come.
      - two writers
      - L's address enters the pending-write-back table at victim choice and leaves at the acknowledge. Recalls and ReadUniques check the table first.
-     - Protocol model (``make model``). Fill engine unit test (no ReadUnique for a line in the table). Top-level recall tests: not yet written, the recall engine is not built.
+     - Protocol model (``make model``, switch ``VICTIM_ENTERS_TABLE``). Fill engine unit test (no ReadUnique for a line in the table). Top-level tests ``recall_crossing_writeback`` and ``backpressure`` (random recalls).
    * - 3
      - A recall arrives after the fill of L and before L's first issue. The recall blocked issue and waited for the first pass, so neither moved.
      - hang
      - A per-slot first-pass-owed bit, set at the last fill beat and cleared at the first issue. While it is set, a recall does not block issue and the slot wins issue arbitration.
-     - Protocol and pipeline models (``make model``). Tracker unit test (first-pass-owed priority under recall block). Top-level test ``recall_racing_fill``: not yet written.
+     - Protocol and pipeline models (``make model``, switch ``FIRST_PASS_OWED``). Tracker unit test (first-pass-owed priority under recall block). Top-level test ``recall_racing_fill``.
    * - 4
      - L's ReadUnique waits on the line port while the home node holds it behind its own recall of L, and the recall waited for the fill.
      - hang
      - The unit holds a line from its last fill beat to its write-back acknowledge. A recall of a line not held and not in the table is answered "not present" at once. The home node recalls only lines whose fill it completed. Every line given up is written back.
-     - Protocol model (``make model``). Top-level recall tests: not yet written.
+     - Protocol model (``make model``). Top-level test ``recall_lrq_stalled``.
    * - 5
      - A one-participant barrier completes generation 0 and then 1 before the first release leaves, and one pending bit merged them.
      - lost event
      - Two release-pending bits per barrier, older first, each event with its generation. An arrival for a generation whose release is pending gets BARRIER_BUSY.
-     - Reference model self-test (barrier sequences). Top-level test ``barrier_single_back_to_back``: not yet written, the barrier engine is not built.
+     - Barrier unit test, reference model self-test, top-level tests ``barrier_single_back_to_back`` and ``barrier_generation_wrap``.
    * - 6
      - A recall of a line with a long chain, among many ready slots under miss traffic, added up to about 79 cycles against 48.
      - missed target
      - The recall slot wins issue, a one-cycle bubble reads all eight banks at once, and recall write-backs have their own staging and lane priority.
-     - Top-level recall latency measurement: not yet written, the recall engine is not built.
+     - Top-level test ``recall_latency`` (asserts 48 cycles).
    * - 7
      - Write-back entries held until the acknowledge capped the miss stream at 0.37 ops per cycle, and nothing stopped a fill from writing a victim slot before its readout.
      - missed target, data corruption
      - Write-back data is released after the second beat and addresses wait in a 32-entry table. Fill words for a slot wait for its victim readout.
-     - Fill engine unit test (throughput, no fill write before readout). Line buffer checker. Top-level miss stream: not yet written.
+     - Fill engine unit test (throughput, no fill write before readout). Line buffer checker. Top-level tests ``miss_stream`` (asserts 0.75) and ``fill_before_readout``.
    * - 8
      - The head of a merged group is answered first, its entry is reused, and the new pass overwrites the result the other members still need.
      - data corruption
      - The head member is answered last.
-     - Top-level test ``merged_group_backpressure``: not yet written.
+     - Top-level test ``merged_group_backpressure``. Response unit test (head answered last, entry reuse mid-group).
    * - 9
      - An MSHR freed at cycle c was reused for a request sent at c+2, which left no slack in the miss-stream budget.
      - missed target
      - A freed MSHR carries the next ReadUnique in the next cycle.
-     - Fill engine unit test (reuse in the cycle after the last beat). Top-level miss stream: not yet written.
+     - Fill engine unit test and checker (reuse in the cycle after the last beat). Top-level test ``miss_stream`` reports the reuse interval and the set-full hold cycles.
    * - 10
      - A registered ready that is reset low is still low in the first cycle after reset.
      - minor
      - Ready is gated with the reset instead of being reset high.
-     - Top-level test ``first_cycle_after_reset``: not yet written.
+     - Top-level tests ``first_cycle_after_reset`` and ``first_cycle_after_reset_recall``.
    * - 11
      - Line A's last fill beat is accepted while its words are still staged and the slot's banks hold victim V. A recall in the next cycle finds no pass in flight, reads the banks and writes V's data back as A.
      - data corruption
      - First-pass-owed is set at the last fill beat. A recall of a slot whose fill is still staged forces the victim readout and the staged fill words through with issue bubbles, lets the owed first pass run, then reads out.
-     - Protocol and pipeline models (``make model``). Top-level test ``recall_after_last_beat``: not yet written, the recall engine is not built.
+     - Pipeline model (``make model``, switches ``FIRST_PASS_OWED`` and ``OWED_AT_LAST_BEAT``). Top-level test ``recall_after_last_beat``.
    * - 12
      - A recall crosses a write-back of A. The acknowledge frees the table entry, and a new ReadUnique for A goes out while the "written back" response still waits on ``rcs_ready``. The home node then grants A elsewhere while the unit owns it again. A "not present" answer has the same hole.
      - two writers
      - From the acceptance of any recall of a line until its response handshake, no ReadUnique for the line is sent, whatever the answer.
-     - Protocol model (``make model``). Top-level test ``recall_response_stalled``: not yet written.
+     - Protocol model (``make model``, switch ``RECALL_HOLDS_READ``). Top-level test ``recall_response_stalled``.
    * - 13
      - Op2 starts to merge into group G while a younger op3 of another class opens group H. G issues without op2, and op2 fails over to a new group behind H, so op3 executes before op2.
      - data corruption
@@ -82,7 +82,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - A WAIT is armed and its response waits under backpressure. The next store wakes it and the wake leaves first. The requester drops the wake and then sleeps on the armed response.
      - hang
      - A wake leaves only after the response of its WAIT has been accepted, and it carries the WAIT's transaction ID.
-     - Top-level test ``wake_after_armed_response``: not yet written, the watch table is not built.
+     - Watch table unit test. Top-level test ``wake_after_armed_response``.
    * - 15
      - FMIN, FMAX and NaN results were undefined, and the common readings differ (a NaN sticks under maximum, not under maximumNumber).
      - ambiguous specification

@@ -100,9 +100,6 @@ module zam_top
     output logic                      irq_o
 );
 
-  // The recall engine is not part of this build, so recalls are never
-  // accepted.
-
   // UNIT INTERFACES
   zam_chain_if chain_bus ();
   zam_bar_if bar_bus ();
@@ -132,87 +129,181 @@ module zam_top
   localparam int unsigned ERR_FILL = 4;
   localparam int unsigned PERF_SOURCES = 4;
 
-  zam_ctrl_t                         ctrl;
-  logic                              inject_done;
-  logic           [   ZAM_ENTRY_W:0] entries_used;
-  logic           [ ERR_SOURCES-1:0] err_valid;
-  zam_err_t       [ ERR_SOURCES-1:0] err;
-  zam_perf_t      [PERF_SOURCES-1:0] perf;
-  zam_perf_t                         line_buffer_perf;
-  zam_perf_t                         response_perf;
-  logic                              tracker_perf_ops;
+  zam_ctrl_t                                         ctrl;
+  logic                                              inject_done;
+  logic           [   ZAM_ENTRY_W:0]                 entries_used;
+  logic           [ ERR_SOURCES-1:0]                 err_valid;
+  zam_err_t       [ ERR_SOURCES-1:0]                 err;
+  zam_perf_t      [PERF_SOURCES-1:0]                 perf;
+  zam_perf_t                                         line_buffer_perf;
+  zam_perf_t                                         response_perf;
+  logic                                              tracker_perf_ops;
   /* verilator lint_off UNUSEDSIGNAL */
   // Passes are counted once, by the line buffer at the write stage.
-  logic                              tracker_perf_passes;
+  logic                                              tracker_perf_passes;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              tracker_perf_merged;
-  logic                              tracker_perf_set_full_hold;
-  logic                              fill_perf_fill;
-  logic                              fill_perf_write_back;
+  logic                                              tracker_perf_merged;
+  logic                                              tracker_perf_set_full_hold;
+  logic                                              fill_perf_fill;
+  logic                                              fill_perf_write_back;
 
   // REFILL PATH
-  logic                              refill_req_valid;
-  zam_slot_t                         refill_req_slot;
-  zam_line_addr_t                    refill_req_line_addr;
-  logic                              refill_req_ready;
+  logic                                              refill_req_valid;
+  zam_slot_t                                         refill_req_slot;
+  zam_line_addr_t                                    refill_req_line_addr;
+  logic                                              refill_req_ready;
 
-  // RECALL ENGINE TIE-OFF
-  // No slot is blocked, no recall write-back is offered and the recall
-  // channel never accepts.
+  // RECALL ENGINE
+  logic           [   ZAM_SLOTS-1:0]                 recall_block;
+  logic           [   ZAM_SLOTS-1:0]                 recall_inflight_zero;
+  logic           [   ZAM_SLOTS-1:0]                 recall_first_pass_owed;
+  logic           [ ZAM_RECALLS-1:0]                 recall_block_valid;
+  zam_line_addr_t [ ZAM_RECALLS-1:0]                 recall_block_addr;
+  logic                                              recall_wb_valid;
+  logic                                              recall_wb_ready;
+  zam_line_addr_t                                    recall_wb_line_addr;
+  logic           [   ZAM_WORDS-1:0][ZAM_WORD_W-1:0] recall_wb_data;
+  logic           [   ZAM_BEATS-1:0]                 recall_wb_poison;
+  zam_line_addr_t                                    wb_lookup_addr;
+  logic                                              wb_table_hit;
+  logic                                              wb_ack_valid;
+  zam_line_addr_t                                    wb_ack_addr;
+  logic                                              recall_perf;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Outputs meant for the recall engine have no reader in this build.
-  logic           [   ZAM_SLOTS-1:0] recall_inflight_zero;
-  logic           [   ZAM_SLOTS-1:0] recall_first_pass_owed;
-  logic                              recall_wb_ready;
-  logic           [ZAM_WB_TAG_W-1:0] recall_wb_tag;
-  logic                              wb_table_hit;
-  logic                              wb_ack_valid;
-  logic           [ZAM_WB_TAG_W-1:0] wb_ack_tag;
-  zam_line_addr_t                    wb_ack_addr;
-  logic                              recall_port_unused;
-  logic                              recall_bank_unused;
+  // The recall engine matches acknowledges by line address, not by tag.
+  logic           [ZAM_WB_TAG_W-1:0]                 recall_wb_tag;
+  logic           [ZAM_WB_TAG_W-1:0]                 wb_ack_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rcq_ready_o = 1'b0;
-  assign rcs_valid_o = 1'b0;
-  assign rcs_addr_o = '0;
-  assign rcs_status_o = ZAM_RCS_NOT_PRESENT;
-  assign recall_port_unused = rcq_valid_i ^ (^rcq_addr_i) ^ rcs_ready_i;
-
-  assign residency_bus.drain_valid = 1'b0;
-  assign residency_bus.drain_slot = '0;
-  assign residency_bus.release_valid = 1'b0;
-  assign residency_bus.release_slot = '0;
-  assign residency_bus.release_refill = 1'b0;
-
-  assign recall_bank_bus.fill_valid = '0;
-  assign recall_bank_bus.fill_slot = '0;
-  assign recall_bank_bus.fill_data = '0;
-  assign recall_bank_bus.read_valid = '0;
-  assign recall_bank_bus.read_slot = '0;
-  assign recall_bank_unused = (^recall_bank_bus.fill_ready) ^ (^recall_bank_bus.read_ready)
-      ^ (^recall_bank_bus.data_valid) ^ (^recall_bank_bus.data_slot) ^ (^recall_bank_bus.data)
-      ^ (^recall_bank_bus.data_poison);
+  zam_recall_engine u_recall_engine (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .rcq_valid_i          (rcq_valid_i),
+      .rcq_ready_o          (rcq_ready_o),
+      .rcq_addr_i           (rcq_addr_i),
+      .rcs_valid_o          (rcs_valid_o),
+      .rcs_ready_i          (rcs_ready_i),
+      .rcs_addr_o           (rcs_addr_o),
+      .rcs_status_o         (rcs_status_o),
+      .dir                  (dir_bus),
+      .alloc_valid_i        (dir_bus.alloc_valid),
+      .alloc_slot_i         (dir_bus.alloc_slot),
+      .recall_block_o       (recall_block),
+      .inflight_zero_i      (recall_inflight_zero),
+      .first_pass_owed_i    (recall_first_pass_owed),
+      .slot_busy_i          (victim_bus.slot_busy),
+      .recall_bank          (recall_bank_bus),
+      .residency            (residency_bus),
+      .recall_block_valid_o (recall_block_valid),
+      .recall_block_addr_o  (recall_block_addr),
+      .recall_wb_valid_o    (recall_wb_valid),
+      .recall_wb_ready_i    (recall_wb_ready),
+      .recall_wb_line_addr_o(recall_wb_line_addr),
+      .recall_wb_data_o     (recall_wb_data),
+      .recall_wb_poison_o   (recall_wb_poison),
+      .wb_lookup_addr_o     (wb_lookup_addr),
+      .wb_table_hit_i       (wb_table_hit),
+      .wb_ack_valid_i       (wb_ack_valid),
+      .wb_ack_addr_i        (wb_ack_addr),
+      .lrq_valid_i          (lrq_valid_o),
+      .lrq_ready_i          (lrq_ready_i),
+      .lrq_addr_i           (lrq_addr_o),
+      .perf_recall_o        (recall_perf)
+  );
 
   // POISONED FILLS
   // A fill with a poisoned beat is logged once, when its last beat makes the
-  // line held.
-  logic     fill_poison_q;
-  zam_err_t fill_poison_err_q;
+  // line held. Both lanes can report in one cycle while the log takes one
+  // error per cycle, so reports wait in a queue, lane 0 ahead of lane 1.
+  // A fill takes two beats on one lane and at most 32 are outstanding, so in
+  // any run of cycles at most 16 more last beats arrive than there are
+  // cycles, and 16 entries never overflow.
+  localparam int unsigned POISON_DEPTH = ZAM_MSHRS / 2;
+  localparam int unsigned POISON_POINTER_W = $clog2(POISON_DEPTH);
+
+  typedef struct packed {
+    zam_line_addr_t            line_addr;
+    logic [ZAM_WORD_IDX_W-1:0] word;
+  } poison_report_t;
+
+  logic           [  ZAM_FILL_LANES-1:0] poison_arrival;
+  poison_report_t [  ZAM_FILL_LANES-1:0] poison_report;
+  poison_report_t [    POISON_DEPTH-1:0] poison_queue_q;
+  logic           [POISON_POINTER_W-1:0] poison_head_q;
+  logic           [POISON_POINTER_W-1:0] poison_tail_q;
+  logic           [  POISON_POINTER_W:0] poison_count_q;
+  logic                                  poison_pop;
+  logic           [                 1:0] poison_push_count;
+  poison_report_t [  ZAM_FILL_LANES-1:0] poison_push;
+  logic                                  poison_out_valid;
+  poison_report_t                        poison_out;
+  logic                                  fill_poison_q;
+  zam_err_t                              fill_poison_err_q;
+
+  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_poison_lane
+    zam_slot_t slot;
+    assign slot = residency_bus.held_slot[lane];
+    assign poison_arrival[lane] = residency_bus.held_valid[lane]
+        && (residency_bus.held_poison[lane] != '0);
+    assign poison_report[lane].line_addr = {dir_bus.tag[slot], slot[ZAM_SLOT_W-1-:ZAM_SET_W]};
+    assign poison_report[lane].word = residency_bus.held_poison[lane][0] ?
+        ZAM_WORD_IDX_W'(0) : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT);
+  end
+
+  // The oldest report leaves, the rest are queued in order.
+  always_comb begin
+    poison_report_t first;
+    first = poison_arrival[0] ? poison_report[0] : poison_report[1];
+    poison_pop = poison_count_q != '0;
+    poison_out_valid = poison_pop || (poison_arrival != '0);
+    if (poison_pop) begin
+      poison_out = poison_queue_q[poison_head_q];
+      poison_push[0] = first;
+      poison_push[1] = poison_report[1];
+      poison_push_count = 2'(poison_arrival[0]) + 2'(poison_arrival[1]);
+    end else begin
+      poison_out = first;
+      poison_push[0] = poison_report[1];
+      poison_push[1] = poison_report[1];
+      poison_push_count = 2'(poison_arrival[0] && poison_arrival[1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      poison_head_q  <= '0;
+      poison_tail_q  <= '0;
+      poison_count_q <= '0;
+    end else begin
+      poison_head_q <= poison_head_q + POISON_POINTER_W'(poison_pop);
+      poison_tail_q <= poison_tail_q + POISON_POINTER_W'(poison_push_count);
+      poison_count_q <= poison_count_q + (POISON_POINTER_W + 1)'(poison_push_count)
+          - (POISON_POINTER_W + 1)'(poison_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (poison_push_count != '0) begin
+      poison_queue_q[poison_tail_q] <= poison_push[0];
+    end
+    if (poison_push_count == 2'd2) begin
+      poison_queue_q[poison_tail_q+POISON_POINTER_W'(1)] <= poison_push[1];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fill_poison_q <= 1'b0;
     end else begin
-      fill_poison_q <= residency_bus.held_valid && |residency_bus.held_poison;
+      fill_poison_q <= poison_out_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
     fill_poison_err_q <= '{
         kind: ZAM_ERR_POISON,
-        line_addr: {dir_bus.tag[residency_bus.held_slot], residency_bus.held_slot[ZAM_SLOT_W-1-:ZAM_SET_W]},
-        word: residency_bus.held_poison[0] ? ZAM_WORD_IDX_W'(0) : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT),
+        line_addr: poison_out.line_addr,
+        word: poison_out.word,
         syndrome: '0
     };
   end
@@ -286,7 +377,7 @@ module zam_top
       .pass                  (pass_bus),
       .residency             (residency_bus),
       .free                  (free_bus),
-      .recall_block_i        ('0),
+      .recall_block_i        (recall_block),
       .inflight_zero_o       (recall_inflight_zero),
       .first_pass_owed_o     (recall_first_pass_owed),
       .refill_req_valid_o    (refill_req_valid),
@@ -373,15 +464,15 @@ module zam_top
       .refill_req_ready_o    (refill_req_ready),
       .refill_req_slot_i     (refill_req_slot),
       .refill_req_line_addr_i(refill_req_line_addr),
-      .recall_block_valid_i  ('0),
-      .recall_block_addr_i   ('0),
-      .recall_wb_valid_i     (1'b0),
+      .recall_block_valid_i  (recall_block_valid),
+      .recall_block_addr_i   (recall_block_addr),
+      .recall_wb_valid_i     (recall_wb_valid),
       .recall_wb_ready_o     (recall_wb_ready),
-      .recall_wb_line_addr_i ('0),
-      .recall_wb_data_i      ('0),
-      .recall_wb_poison_i    ('0),
+      .recall_wb_line_addr_i (recall_wb_line_addr),
+      .recall_wb_data_i      (recall_wb_data),
+      .recall_wb_poison_i    (recall_wb_poison),
       .recall_wb_tag_o       (recall_wb_tag),
-      .wb_lookup_addr_i      ('0),
+      .wb_lookup_addr_i      (wb_lookup_addr),
       .wb_table_hit_o        (wb_table_hit),
       .wb_ack_valid_o        (wb_ack_valid),
       .wb_ack_tag_o          (wb_ack_tag),
@@ -430,7 +521,12 @@ module zam_top
           default: 1'b0
       };
   assign perf[1] = line_buffer_perf;
-  assign perf[2] = '{fills: fill_perf_fill, write_backs: fill_perf_write_back, default: 1'b0};
+  assign perf[2] = '{
+          fills: fill_perf_fill,
+          write_backs: fill_perf_write_back,
+          recalls: recall_perf,
+          default: 1'b0
+      };
   assign perf[3] = response_perf;
 
   zam_csr #(

@@ -187,11 +187,14 @@ module zam_line_buffer_chk
     assert property (recall_read_valid_i[bank] && recall_read_ready_i[bank]
                      |-> !busy[recall_read_slot_i[bank]]);
 
+    // A reset in the last two cycles drops reads that were in flight.
     a_readout_data_latency :
-    assert property (data_valid_i[bank] == $past(read_valid_i[bank] && read_ready_i[bank], 2));
+    assert property ($past(rst_ni) && $past(rst_ni, 2)
+                     |-> data_valid_i[bank] == $past(read_valid_i[bank] && read_ready_i[bank], 2));
 
     a_recall_data_latency :
-    assert property (recall_data_valid_i[bank] == $past(
+    assert property ($past(rst_ni) && $past(rst_ni, 2)
+                     |-> recall_data_valid_i[bank] == $past(
         recall_read_valid_i[bank] && recall_read_ready_i[bank], 2
     ));
 

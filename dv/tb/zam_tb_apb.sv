@@ -1,0 +1,90 @@
+typedef struct {
+  bit        write;
+  bit [11:0] addr;
+  bit [31:0] data;
+  bit [3:0]  strb;
+} zam_tb_apb_op_t;
+
+class zam_tb_apb;
+  zam_scoreboard sb;
+  zam_tb_apb_op_t queue[$];
+  local zam_tb_apb_op_t current;
+  int issued;
+  int completed;
+  bit [31:0] rdata[int];
+  bit slverr[int];
+
+  bit psel;
+  bit penable;
+  bit pwrite;
+  bit [11:0] paddr;
+  bit [31:0] pwdata;
+  bit [3:0] pstrb;
+  local int phase;  // 0 idle, 1 setup, 2 access
+
+  function new(zam_scoreboard sb_h);
+    sb = sb_h;
+    reset();
+  endfunction
+
+  function void reset();
+    queue.delete();
+    issued = 0;
+    completed = 0;
+    rdata.delete();
+    slverr.delete();
+    phase = 0;
+    drive_idle();
+  endfunction
+
+  local function void drive_idle();
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+  endfunction
+
+  // Returns the ticket that completion will reach.
+  function int post(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    zam_tb_apb_op_t op;
+    op.write = write;
+    op.addr  = addr;
+    op.data  = data;
+    op.strb  = strb;
+    queue.push_back(op);
+    issued++;
+    return issued;
+  endfunction
+
+  // The scoreboard hears of a barrier clear in the cycle it takes effect,
+  // ahead of any arrival accepted in that cycle.
+  function void tick(longint cycle, const ref zam_tb_out_t o, bit next_in_reset);
+    if (phase == 2 && o.pready) begin
+      if (current.write && current.addr == 12'h060 && current.strb[3] && current.data[31] &&
+          !o.pslverr)
+        sb.barrier_clear(cycle, current.strb[0] ? current.data[7:0] : 8'h0);
+      completed++;
+      rdata[completed] = o.prdata;
+      slverr[completed] = o.pslverr;
+      phase = 0;
+      drive_idle();
+    end
+    if (next_in_reset) return;
+    if (phase == 1) begin
+      phase   = 2;
+      penable = 1'b1;
+    end else if (phase == 0 && queue.size() > 0) begin
+      zam_tb_apb_op_t op = queue.pop_front();
+      current = op;
+      phase = 1;
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = op.write;
+      paddr = op.addr;
+      pwdata = op.write ? op.data : 32'h0;
+      pstrb = op.write ? op.strb : 4'h0;
+    end
+  endfunction
+endclass

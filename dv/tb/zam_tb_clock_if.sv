@@ -1,0 +1,4 @@
+interface zam_tb_clock_if (
+    input logic clk
+);
+endinterface

@@ -1,0 +1,503 @@
+// RECALL AFTER THE LAST FILL BEAT
+// A recall is offered in the cycle after the last beat of a fill, while a
+// queue of ops waits on the line. Another agent may write the line before
+// the unit reacquires it.
+task test_recall_after_last_beat();
+  env.recall.external_pct = 50;
+  for (int round = 0; round < 8; round++) begin
+    bit [41:0] line = line_in(round, 800);
+    env.recall.on_fill[line] = 1;
+    for (int i = 0; i < 12; i++) void'(send(random_op(line, 0)));
+    settle();
+  end
+  expect_true(env.recall.answered_back == 8, $sformatf(
+              "%0d of 8 recalls answered written back", env.recall.answered_back));
+  finish(1'b1, $sformatf("8 recalls, %0d external writes", env.recall.external_writes), "");
+endtask
+
+// RECALL RESPONSE STALLED
+// The recall response waits on rcs_ready while ops to the line keep coming.
+// No ReadUnique for the line may go out before the response is accepted.
+task test_recall_response_stalled();
+  for (int round = 0; round < 4; round++) begin
+    bit [41:0] line = line_in(round + 4, 810);
+    warm('{line});
+    env.recall.rcs_ready_pct = 0;
+    env.recall.queue.push_back(line);
+    for (int i = 0; i < 20; i++) void'(send(random_op(line, 0)));
+    step(150 + 50 * round);
+    env.recall.rcs_ready_pct = 100;
+    settle();
+  end
+  expect_true(env.recall.answered_back == 4, $sformatf(
+              "%0d of 4 recalls answered written back", env.recall.answered_back));
+  finish(1'b1, "4 stalled recalls", "");
+endtask
+
+// RECALL RACING A FILL
+// Every fill of the line is recalled at once while a long queue waits, so
+// each acquisition must complete at least one op before it is given up.
+task test_recall_racing_fill();
+  bit [41:0] line = line_in(9, 820);
+  env.recall.external_pct  = 30;
+  env.recall.on_fill[line] = 12;
+  for (int i = 0; i < 48; i++) void'(send(random_op(line, 0)));
+  settle();
+  expect_true(env.recall.accepted == 12, $sformatf("%0d of 12 recalls sent", env.recall.accepted));
+  finish(1'b1, "12 acquisitions", "");
+endtask
+
+// RECALL LATENCY
+// A line with a full queue is recalled while about forty other lines have
+// ops ready to issue and misses in four crowded sets keep the fill engine
+// and the write lanes busy.
+task test_recall_latency();
+  zam_tb_lines_t background = traffic_lines(100);
+  zam_tb_lines_t ready;
+  for (int k = 0; k < 40; k++) ready.push_back(line_in(4 + k % 12, 880 + k));
+  warm(ready);
+  for (int round = 0; round < 16; round++) begin
+    bit [41:0] line = line_in(4 + round % 12, 830 + round);
+    warm('{line});
+    for (int i = 0; i < 24; i++) void'(send(random_op(line, 0)));
+    for (int i = 0; i < 60; i++)
+    void'(send(
+        random_op(
+            i % 3 == 0 ? background[env.rng.below(
+                background.size()
+            )] : ready[env.rng.below(
+                ready.size()
+            )],
+            0)
+    ));
+    step(6 + round);
+    env.recall.queue.push_back(line);
+    settle();
+  end
+  finish(env.recall.latency_max <= 48 && env.recall.latency_count == 16, $sformatf(
+         "max %0d cycles over %0d recalls", env.recall.latency_max, env.recall.latency_count),
+         $sformatf(
+         "recall to last write-back beat took up to %0d cycles over %0d recalls, target 48",
+         env.recall.latency_max,
+         env.recall.latency_count
+         ));
+endtask
+
+// RECALL CROSSING A WRITE-BACK
+// A miss picks a victim in a full set and the recalls of the set's lines
+// follow at a growing distance, so some land between victim choice and
+// readout and some cross the write-back on the lanes.
+task test_recall_crossing_writeback();
+  for (int round = 0; round < 8; round++) begin
+    int set = round;
+    zam_tb_lines_t lines;
+    for (int k = 0; k < 8; k++) lines.push_back(line_in(set, 840 + k));
+    warm(lines);
+    void'(send(random_op(line_in(set, 850 + round), 0)));
+    step(round);
+    foreach (lines[k]) env.recall.queue.push_back(lines[k]);
+    settle();
+  end
+  finish(1'b1, $sformatf(
+         "%0d recalls, %0d written back", env.recall.accepted, env.recall.answered_back), "");
+endtask
+
+// RECALL WHILE A READUNIQUE IS STALLED
+// The line was written back and acknowledged; its new ReadUnique waits on a
+// stalled lrq when the recall comes, which is answered not present at once.
+task test_recall_lrq_stalled();
+  for (int round = 0; round < 4; round++) begin
+    bit [41:0] line = line_in(round + 10, 860);
+    warm('{line});
+    for (int k = 0; k < 8; k++)
+    void'(load_add(addr_of(line_in(round + 10, 870 + 10 * round + k), 0), 0));
+    settle();
+    expect_true(!env.llc.held.exists(line), "case not covered: line not evicted");
+    env.llc.lrq_ready_pct = 0;
+    for (int i = 0; i < 4; i++) void'(send(random_op(line, 0)));
+    step(20);
+    env.recall.queue.push_back(line);
+    step(30);
+    env.llc.lrq_ready_pct = 100;
+    settle();
+  end
+  expect_true(env.recall.answered_absent == 4, $sformatf(
+              "%0d of 4 recalls answered not present", env.recall.answered_absent));
+  finish(1'b1, "4 recalls", "");
+endtask
+
+// BARRIERS
+function zam_tb_evt_t find_release(int barrier, int nth);
+  zam_tb_evt_t none;
+  int seen = 0;
+  foreach (env.evt.events[i])
+  if (env.evt.events[i].type_ == 1'b1 && env.evt.events[i].barrier == 8'(barrier)) begin
+    if (seen == nth) return env.evt.events[i];
+    seen++;
+  end
+  none.cycle = -1;
+  return none;
+endfunction
+
+function int count_releases(int barrier);
+  int n = 0;
+  foreach (env.evt.events[i])
+  if (env.evt.events[i].type_ && env.evt.events[i].barrier == 8'(barrier)) n++;
+  return n;
+endfunction
+
+task expect_arrival(int label, bit [3:0] status, int index, bit done);
+  zam_tb_done_t d;
+  wait_done(label, d);
+  if (d.status != status)
+    fail($sformatf("barrier arrival answered status %0d, expected %0d", d.status, status));
+  if (status == ZAM_ST_OK && d.data != {115'd0, done, 12'(index)})
+    fail($sformatf(
+         "barrier arrival returned 0x%0x, expected index %0d completed %0d", d.data, index, done));
+endtask
+
+// One participant, three arrivals while events are stalled: generation 0
+// completes, generation 1 completes, and generation 0 again finds its
+// release still pending.
+task test_barrier_single_back_to_back();
+  int labels[3];
+  zam_tb_evt_t first;
+  zam_tb_evt_t second;
+  env.evt.ready_pct = 0;
+  labels[0] = barrier_arrive(5, 1, 1'b0);
+  labels[1] = barrier_arrive(5, 1, 1'b1);
+  labels[2] = barrier_arrive(5, 1, 1'b0);
+  wait_home_idle();
+  expect_arrival(labels[0], ZAM_ST_OK, 0, 1'b1);
+  expect_arrival(labels[1], ZAM_ST_OK, 0, 1'b1);
+  expect_arrival(labels[2], ZAM_ST_BAR_BUSY, 0, 1'b0);
+  step(20);
+  env.evt.ready_pct = 100;
+  settle();
+  first  = find_release(5, 0);
+  second = find_release(5, 1);
+  expect_true(count_releases(5) == 2, $sformatf(
+              "%0d releases of barrier 5, expected 2", count_releases(5)));
+  expect_true(first.generation == 1'b0 && second.generation == 1'b1,
+              "releases of barrier 5 not in generation order 0, 1");
+  finish(1'b1, "2 releases, 1 busy", "");
+endtask
+
+// Several generations of a four-participant barrier, next-generation
+// arrivals before the release leaves, and the two error cases.
+task test_barrier_generation_wrap();
+  int errors[3];
+  bit generation = 1'b0;
+  for (int g = 0; g < 6; g++) begin
+    int labels[4];
+    env.evt.ready_pct = g % 2 == 0 ? 0 : 100;
+    for (int p = 0; p < 4; p++) labels[p] = barrier_arrive(17, 4, generation, p);
+    wait_home_idle();
+    for (int p = 0; p < 4; p++) expect_arrival(labels[p], ZAM_ST_OK, p, p == 3);
+    generation = !generation;
+  end
+  env.evt.ready_pct = 100;
+  errors[0] = barrier_arrive(17, 4, !generation);
+  errors[1] = barrier_arrive(17, 4, generation);
+  errors[2] = barrier_arrive(17, 3, generation);
+  wait_home_idle();
+  expect_arrival(errors[0], ZAM_ST_BAR_ERR, 0, 1'b0);
+  expect_arrival(errors[1], ZAM_ST_OK, 0, 1'b0);
+  expect_arrival(errors[2], ZAM_ST_BAR_ERR, 0, 1'b0);
+  settle();
+  expect_true(count_releases(17) == 6, $sformatf(
+              "%0d releases of barrier 17, expected 6", count_releases(17)));
+  for (int g = 0; g < 6; g++)
+    expect_true(find_release(17, g).generation == 1'(g), $sformatf(
+                "release %0d of barrier 17 carries the wrong generation", g));
+  finish(1'b1, "6 generations", "");
+endtask
+
+task test_barrier_release_latency();
+  longint worst = 0;
+  for (int b = 0; b < 40; b++) begin
+    int participants = 1 + env.rng.below(6);
+    int last;
+    zam_tb_done_t d;
+    zam_tb_evt_t e;
+    for (int p = 0; p < participants; p++) last = barrier_arrive(b + 100, participants, 1'b0, p);
+    wait_done(last, d);
+    settle(16);
+    e = find_release(b + 100, 0);
+    expect_true(e.cycle >= 0, $sformatf("no release of barrier %0d", b + 100));
+    if (e.cycle - d.accept_cycle > worst) worst = e.cycle - d.accept_cycle;
+  end
+  finish(worst <= 8, $sformatf("worst %0d cycles", worst), $sformatf(
+         "release up to %0d cycles after the completing arrival, target 8", worst));
+endtask
+
+// WAIT ON ADDRESS
+function int wait_op(bit [47:0] addr, int size, bit [127:0] expected);
+  return send(make_op(ZAM_OP_WAIT, 4'd0, 3'(size), addr, '0, expected));
+endfunction
+
+function int count_wakes(zam_tb_done_t d, output bit [1:0] reason, output longint cycle);
+  int n = 0;
+  foreach (env.evt.events[i])
+  if (!env.evt.events[i].type_ && env.evt.events[i].txn == d.txn && env.evt.events[i].src == d.op.src &&
+        env.evt.events[i].cycle > d.accept_cycle) begin
+    reason = env.evt.events[i].reason;
+    cycle  = env.evt.events[i].cycle;
+    n++;
+  end
+  return n;
+endfunction
+
+task read_word(bit [47:0] addr, output bit [63:0] value);
+  zam_tb_done_t d;
+  int label = load_add(addr, 64'd0);
+  wait_done(label, d);
+  value = d.data[63:0];
+endtask
+
+task test_wait_basic();
+  bit [41:0] line = line_in(2, 700);
+  bit [63:0] value;
+  zam_tb_done_t armed;
+  zam_tb_done_t refused;
+  bit [1:0] reason;
+  longint cycle;
+  int labels[2];
+  warm('{line});
+  read_word(addr_of(line, 8), value);
+  labels[0] = wait_op(addr_of(line, 8), 3, 128'(value));
+  labels[1] = wait_op(addr_of(line, 8), 3, 128'(value ^ 64'h10));
+  wait_done(labels[0], armed);
+  wait_done(labels[1], refused);
+  expect_true(armed.status == ZAM_ST_OK && armed.data == 128'(value), $sformatf(
+              "WAIT with the current value answered %0d 0x%0x", armed.status, armed.data));
+  expect_true(refused.status == ZAM_ST_NOT_ARMED && refused.data == 128'(value), $sformatf(
+              "WAIT with another value answered %0d 0x%0x", refused.status, refused.data));
+  void'(send(make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_8, addr_of(line, 8), 128'd1, 128'(~value))));
+  step(30);
+  expect_true(count_wakes(armed, reason, cycle) == 0,
+              "wake after a failed compare, which stores nothing");
+  void'(load_add(addr_of(line, 56), 64'd1));
+  settle();
+  expect_true(count_wakes(armed, reason, cycle) == 1 && reason == ZAM_WAKE_WRITE,
+              "armed WAIT not woken exactly once with reason WRITE");
+  expect_true(count_wakes(refused, reason, cycle) == 0, "refused WAIT woken");
+  finish(1'b1, "armed, refused, woken", "");
+endtask
+
+task test_wake_after_armed_response();
+  bit [41:0] line = line_in(3, 710);
+  bit [63:0] value;
+  zam_tb_done_t armed;
+  bit [1:0] reason;
+  longint cycle;
+  int label;
+  warm('{line});
+  read_word(addr_of(line, 16), value);
+  env.rsp.ready_pct = 0;
+  label = wait_op(addr_of(line, 16), 3, 128'(value));
+  step(10);
+  void'(load_add(addr_of(line, 16), 64'd3));
+  step(80);
+  expect_true(env.evt.events.size() == 0, "wake offered before the WAIT's response was accepted");
+  env.rsp.ready_pct = 100;
+  wait_done(label, armed);
+  settle();
+  expect_true(count_wakes(armed, reason, cycle) == 1, "armed WAIT not woken exactly once");
+  expect_true(cycle > armed.rsp_cycle, "wake not after the WAIT's response");
+  finish(1'b1, "wake after response", "");
+endtask
+
+task test_victim_with_watchers();
+  bit [41:0] line = line_in(4, 720);
+  bit [63:0] value;
+  zam_tb_done_t armed;
+  bit [1:0] reason;
+  longint cycle;
+  int label;
+  warm('{line});
+  read_word(addr_of(line, 0), value);
+  label = wait_op(addr_of(line, 0), 3, 128'(value));
+  wait_done(label, armed);
+  expect_true(armed.status == ZAM_ST_OK, "WAIT not armed");
+  for (int k = 0; k < 8; k++) void'(load_add(addr_of(line_in(4, 730 + k), 0), 0));
+  settle();
+  expect_true(!env.llc.held.exists(line), "case not covered: watched line not evicted");
+  expect_true(count_wakes(armed, reason, cycle) == 1 && reason == ZAM_WAKE_EVICT,
+              "watcher of an evicted line not woken exactly once with reason EVICT");
+  finish(1'b1, "evict wake", "");
+endtask
+
+// BARRIER CLEAR
+// A clear drops a partial count, and with the event channel stalled it also
+// drops a pending release.
+task test_barrier_clear();
+  int labels[3];
+  env.evt.ready_pct = 100;
+  labels[0] = barrier_arrive(9, 3, 1'b0);
+  labels[1] = barrier_arrive(9, 3, 1'b0);
+  wait_home_idle();
+  expect_arrival(labels[1], ZAM_ST_OK, 1, 1'b0);
+  apb_write(REG_BARRIER_CLEAR, 32'h8000_0009);
+  for (int p = 0; p < 3; p++) labels[p] = barrier_arrive(9, 2 + p % 2, 1'b0);
+  wait_home_idle();
+  expect_arrival(labels[0], ZAM_ST_OK, 0, 1'b0);
+  expect_arrival(labels[1], ZAM_ST_BAR_ERR, 0, 1'b0);
+  expect_arrival(labels[2], ZAM_ST_OK, 1, 1'b1);
+  settle();
+  expect_true(count_releases(9) == 1, $sformatf(
+              "%0d releases of barrier 9, expected 1", count_releases(9)));
+  env.evt.ready_pct = 0;
+  labels[0] = barrier_arrive(11, 1, 1'b0);
+  wait_home_idle();
+  apb_write(REG_BARRIER_CLEAR, 32'h8000_000B);
+  labels[1] = barrier_arrive(11, 1, 1'b0);
+  wait_home_idle();
+  expect_arrival(labels[1], ZAM_ST_OK, 0, 1'b1);
+  step(10);
+  env.evt.ready_pct = 100;
+  settle();
+  expect_true(count_releases(11) >= 1 && count_releases(11) <= 2, $sformatf(
+              "%0d releases of barrier 11, expected 1 or 2", count_releases(11)));
+  finish(1'b1, "clear with count and with a pending release", "");
+endtask
+
+// WATCH TABLE FULL
+// 128 watches on one word fill the table, the next WAIT is refused and
+// counted, and one store wakes all of them.
+task test_wait_table_full();
+  bit [41:0] line = line_in(5, 740);
+  bit [63:0] value;
+  int labels[129];
+  zam_tb_done_t d;
+  bit [31:0] count;
+  int woken = 0;
+  warm('{line});
+  read_word(addr_of(line, 24), value);
+  for (int i = 0; i < 129; i++) labels[i] = wait_op(addr_of(line, 24), 3, 128'(value));
+  wait_home_idle();
+  for (int i = 0; i < 128; i++) begin
+    wait_done(labels[i], d);
+    expect_true(d.status == ZAM_ST_OK, $sformatf("WAIT %0d of 128 answered status %0d", i, d.status
+                ));
+  end
+  wait_done(labels[128], d);
+  expect_true(d.status == ZAM_ST_NOT_ARMED && d.data == 128'(value), $sformatf(
+              "WAIT with the table full answered status %0d data 0x%0x", d.status, d.data));
+  apb_read(REG_CNT_WATCH_FULL, count);
+  expect_true(count == 1, $sformatf("CNT_WATCH_FULL %0d after one refused WAIT", count));
+  apb_read(REG_IRQ_STATUS, count);
+  expect_true(count[5], "IRQ_STATUS.WATCH_FULL not set");
+  void'(load_add(addr_of(line, 24), 64'd1));
+  settle();
+  foreach (env.evt.events[i]) if (!env.evt.events[i].type_) woken++;
+  expect_true(woken == 128, $sformatf("%0d wakes for 128 armed watches", woken));
+  labels[0] = wait_op(addr_of(line, 24), 3, 128'(value + 1));
+  wait_done(labels[0], d);
+  expect_true(d.status == ZAM_ST_OK, "WAIT refused after every watch had been woken");
+  void'(load_add(addr_of(line, 0), 64'd1));
+  finish(1'b1, "128 armed, 1 refused, 128 woken", "");
+endtask
+
+// RECALL OF A WATCHED LINE
+task test_recall_wakes_watchers();
+  for (int round = 0; round < 4; round++) begin
+    bit [41:0] line = line_in(round + 6, 750);
+    bit [63:0] value;
+    zam_tb_done_t armed;
+    bit [1:0] reason;
+    longint cycle;
+    int label;
+    warm('{line});
+    read_word(addr_of(line, 8 * round), value);
+    label = wait_op(addr_of(line, 8 * round), 3, 128'(value));
+    wait_done(label, armed);
+    expect_true(armed.status == ZAM_ST_OK, "WAIT not armed");
+    env.recall.queue.push_back(line);
+    settle();
+    expect_true(count_wakes(armed, reason, cycle) == 1 && reason == ZAM_WAKE_RECALL,
+                "watcher of a recalled line not woken exactly once with reason RECALL");
+  end
+  finish(1'b1, "4 recall wakes", "");
+endtask
+
+// 128-BIT COMPARE IN A MERGED GROUP
+// An FP op on another word of the line holds issue for a few cycles, so the
+// compares behind it, with equal compare values, queue up and merge. Every
+// other round the first compare fails.
+task test_merged_compare();
+  bit [41:0] line = line_in(7, 760);
+  bit [31:0] merged_then;
+  bit [31:0] merged_now;
+  zam_tb_done_t d;
+  warm('{line});
+  apb_read(REG_PERF_MERGED, merged_then);
+  for (int round = 0; round < 16; round++) begin
+    bit [127:0] value;
+    bit [127:0] compare;
+    int first;
+    int label = send(
+        make_op(
+            ZAM_OP_COMPARE,
+            4'd0,
+            ZAM_SIZE_16,
+            addr_of(
+                line, 0
+            ),
+            '0,
+            {
+              env.rng.next(), env.rng.next()
+            })
+    );
+    wait_done(label, d);
+    value   = d.data;
+    compare = round % 2 == 0 ? value : value ^ 128'd1;
+    void'(send(
+        make_op(
+            ZAM_OP_LOAD,
+            ZAM_FN_FADD,
+            ZAM_SIZE_8,
+            addr_of(
+                line, 56
+            ),
+            128'(fp_special(
+                0, 10
+            )),
+            '0,
+            ZAM_FP64)
+    ));
+    first = send(
+        make_op(
+            ZAM_OP_COMPARE,
+            4'd0,
+            ZAM_SIZE_16,
+            addr_of(
+                line, 0
+            ),
+            {
+              env.rng.next(), env.rng.next()
+            },
+            compare)
+    );
+    for (int k = 1; k < 4 + round % 3; k++)
+    void'(send(
+        make_op(
+            ZAM_OP_COMPARE,
+            4'd0,
+            ZAM_SIZE_16,
+            addr_of(
+                line, 0
+            ),
+            k == 2 ? value : {env.rng.next(), env.rng.next()},
+            compare)
+    ));
+    wait_done(first, d);
+    expect_true(d.data == value, $sformatf(
+                "first compare of the group returned 0x%032x, the line held 0x%032x", d.data, value
+                ));
+    wait_home_idle();
+  end
+  apb_read(REG_PERF_MERGED, merged_now);
+  finish(merged_now != merged_then, $sformatf("16 groups, %0d merged", merged_now - merged_then),
+         "case not covered: PERF_MERGED did not move");
+endtask
