@@ -50,7 +50,7 @@ The specification is in `doc/interface.rst`, the design in `doc/architecture.rst
 
 ## Status
 
-Every unit of the block is in the RTL except the recall engine. Until it lands, `rcq_ready_o` stays low and no recall is accepted, so use case 4 is not served yet.
+Every unit of the block is in the RTL and runs at the top level.
 
 | Unit | RTL | Own test |
 |---|---|---|
@@ -60,14 +60,14 @@ Every unit of the block is in the RTL except the recall engine. Until it lands, 
 | integer ALU | `rtl/zam_int_alu.sv` | `dv/unit/int_alu` |
 | FP ALU | `rtl/zam_fp_alu.sv` | `dv/unit/fp_alu` |
 | fill and write-back engine | `rtl/zam_fill_*.sv` | `dv/unit/fill_engine` |
+| recall engine | `rtl/zam_recall_engine.sv` | `dv/unit/recall` |
 | barrier engine | `rtl/zam_barrier.sv` | `dv/unit/barrier` |
 | watch table | `rtl/zam_watch_table.sv` | `dv/unit/watch_table` |
 | response and events | `rtl/zam_response*.sv` | `dv/unit/response` |
 | APB registers | `rtl/zam_csr.sv` | top level only |
 | common library | `rtl/lib/` | `dv/unit/lib` |
-| recall engine | not yet | |
 
-The register map for software is `include/zam_regs.h`.
+The register map for software is `include/zam_regs.h`. The top-level testbench (`dv/tb`) drives the block through bus-functional models of the home node, the LLC, the recall agent, the event sink and the APB host, and checks every response, write-back and event against the C reference model in `dv/model` over DPI.
 
 ## Running the checks
 
@@ -83,7 +83,22 @@ The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyP
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
+Each figure below was printed by the named test in `make test` (top-level run `dv/run_tests.sh`) on its fixed seed. The test fails when the figure misses its target.
+
+| Figure | Target | Measured | Test |
 |---|---|---|---|
+| hot counter, 64 requesters, 20,000 fetch-and-add | 0.95 responses per cycle | 0.999 | `hot_counter` |
+| scattered mix on resident lines | 0.95 ops per cycle | 1.000 | `scattered_mix` |
+| miss stream, 40-cycle fills | 0.75 ops per cycle | 0.768 (889 set-full hold cycles, MSHR reuse 41.1 cycles) | `miss_stream` |
+| recall, acceptance to last write-back beat | 48 cycles | 17 at most over 16 recalls | `recall_latency` |
+| barrier release after the completing arrival | 8 cycles | 6 at most | `barrier_release_latency` |
+| clock | 450 MHz at the ASAP7 slow corner | see below | `make synth` |
+
+The protocol models pass in `make model` (672,029 and 2,823,012 states). Clock figures from synthesis are in `doc/synthesis.rst`. No layout (`make pnr`) has been run.
 
 ## Known issues
+
+- The forced issue bubbles for a recall that finds its slot's fill words still staged (rule 11 of the protocol model note) are not built. The line buffer's 8-cycle starvation bubble bounds that wait, so it costs recall latency but cannot hang.
+- A victim choice can take a recalled line's way between the recall's acceptance and its drain (rule 8 of the protocol model note is not met as written). Ownership stays correct and the line is written back once, but its watchers get reason EVICT instead of RECALL.
+- The line buffer reports one error per cycle. A second ECC error in the same cycle is dropped from the counters. A double-bit error found by a victim readout poisons the beat but is not logged.
+- Coverage, formal proofs and place and route (`make coverage`, `make formal`, `make pnr`) do not exist yet.
