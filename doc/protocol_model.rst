@@ -292,7 +292,7 @@ Each row names the directed top-level test that must cover the case.
      - A reacquire ReadUnique goes out after the write-back acknowledge and
        fills before the delayed "written back" is accepted. The home node
        takes the line as free while the unit holds it again.
-     - ``recall_reacquire_waits_response``
+     - ``recall_response_stalled``
      - Two ops on L, a caching agent's request recalls L after the fill.
        Hold ``rcs_ready`` low for 20 cycles after the acknowledge. No
        ReadUnique of L on ``lrq`` before the ``rcs`` handshake.
@@ -327,7 +327,7 @@ Each row names the directed top-level test that must cover the case.
      - pipeline
      - A miss chooses way W while W's last pass is in flight. The readout
        takes the word before the pass writes it, and the update is lost.
-     - ``victim_with_pass_in_flight``
+     - ``victim_after_last_pass``
      - Set full, last op on the remaining way, then at once a miss to the
        same set. Check responses and final image.
    * - ``FILL_WAITS_FOR_READOUT``
@@ -335,7 +335,7 @@ Each row names the directed top-level test that must cover the case.
      - The fill of the new line is written while the victim readout is held
        off by bank traffic, and the victim's write-back carries the new
        line's words.
-     - ``fill_before_victim_readout``
+     - ``fill_before_readout``
      - Miss that evicts V with a fast fill model while ops on other lines
        keep the bank ports busy. Check V's write-back data and the final
        image.

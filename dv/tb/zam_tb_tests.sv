@@ -415,6 +415,7 @@ class zam_tb_tests;
   `include "zam_tb_tests_main.svh"
   `include "zam_tb_tests_review.svh"
   `include "zam_tb_tests_later.svh"
+  `include "zam_tb_tests_recall.svh"
 
   task run_test(string name);
     int value;
@@ -461,6 +462,12 @@ class zam_tb_tests;
       "wait_table_full": test_wait_table_full();
       "recall_wakes_watchers": test_recall_wakes_watchers();
       "merged_compare": test_merged_compare();
+      "recall_of_chosen_victim": test_recall_of_chosen_victim();
+      "recall_meets_ack": test_recall_meets_ack();
+      "recall_meets_victim_choice": test_recall_meets_victim_choice();
+      "append_in_recall_readout_cycle": test_append_in_recall_readout_cycle();
+      "recall_new_slot_waits_response": test_recall_new_slot_waits_response();
+      "recall_during_fill_staging": test_recall_during_fill_staging();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
