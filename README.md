@@ -77,7 +77,7 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab` (Yosys reads the whole design and finds no latch, combinational loop or multiply driven net, and slang's analysis finds no unassigned variable), `make test` (unit tests, the reference model's self-test and the top-level tests) and `make mutants` (the mutant rows of the units listed in `dv/mutants/ci_units.txt`). `make model` runs the two protocol models with rumur (Debian package `rumur`) outside CI, and `make synth` runs synthesis and timing.
+It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab` (Yosys reads the whole design and finds no latch, combinational loop or multiply driven net, and slang's analysis finds no unassigned variable), `make test` (unit tests, the reference model's self-test and the top-level tests) and `make mutants` (the mutant rows of the units listed in `dv/mutants/ci_units.txt`). `make model` runs the two protocol models with rumur (Debian package `rumur`) outside CI.
 
 The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyPI. It has no BF16 arithmetic, so BF16 sums are FP32 sums rounded once to BF16 by the generator, which is exact for addition. The committed vectors are checked without softfloatpy. Regenerating them needs it.
 
@@ -92,13 +92,13 @@ Each figure below was printed by the named test in `make test` (top-level run `d
 | miss stream, 40-cycle fills | 0.75 ops per cycle | 0.768 (889 set-full hold cycles, MSHR reuse 41.1 cycles) | `miss_stream` |
 | recall, acceptance to last write-back beat | 48 cycles | 17 at most over 16 recalls | `recall_latency` |
 | barrier release after the completing arrival | 8 cycles | 6 at most | `barrier_release_latency` |
-| clock | 450 MHz at the ASAP7 slow corner | see below | `make synth` |
+| clock | 450 MHz at the ASAP7 slow corner | not measured | none yet |
 
-The protocol models pass in `make model` (672,029 and 2,823,012 states). Clock figures from synthesis are in `doc/synthesis.rst`. No layout (`make pnr`) has been run.
+The protocol models pass in `make model` (672,029 and 2,823,012 states). No synthesis or layout figure exists yet, so the 450 MHz target is unproven.
 
 ## Known issues
 
 - The forced issue bubbles for a recall that finds its slot's fill words still staged (rule 11 of the protocol model note) are not built. The line buffer's 8-cycle starvation bubble bounds that wait, so it costs recall latency but cannot hang.
 - A victim choice can take a recalled line's way between the recall's acceptance and its drain (rule 8 of the protocol model note is not met as written). Ownership stays correct and the line is written back once, but its watchers get reason EVICT instead of RECALL.
 - The line buffer reports one error per cycle. A second ECC error in the same cycle is dropped from the counters. A double-bit error found by a victim readout poisons the beat but is not logged.
-- Coverage, formal proofs and place and route (`make coverage`, `make formal`, `make pnr`) do not exist yet.
+- Synthesis, timing, coverage, formal proofs and place and route (`make synth`, `make coverage`, `make formal`, `make pnr`) do not exist yet. The forwarding loop was built as one 64-bit add and a 2:1 mux, but no timing figure of the whole block has been measured.
