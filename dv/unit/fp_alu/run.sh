@@ -2,7 +2,7 @@
 set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
-build=${1:-/work/build/fp_alu}
+build=${1:-build/unit/fp_alu}
 seeds=${FP_ALU_SEEDS:-"1 2 3"}
 export TMPDIR=${TMPDIR:-/tmp}
 

@@ -2,7 +2,7 @@
 # Lint, elaboration and random test of the integer atomic ALU.
 set -u
 
-build=${1:-/work/build/line_buffer/int_alu}
+build=${1:-build/unit/int_alu}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 export TMPDIR=/tmp
 seeds=${INT_ALU_SEEDS:-"1 2"}

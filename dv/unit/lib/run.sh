@@ -2,7 +2,7 @@
 # Lint, elaboration and unit tests of the common RTL library.
 set -u
 
-BUILD=${1:-/work/build/lib}
+BUILD=${1:-build/unit/lib}
 ROOT=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 export TMPDIR=/tmp
 SEED=1

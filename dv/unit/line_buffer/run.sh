@@ -2,7 +2,7 @@
 # Lint, elaboration and pipeline test of the atomic line buffer.
 set -u
 
-build=${1:-/work/build/line_buffer/unit}
+build=${1:-build/unit/line_buffer}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 export TMPDIR=/tmp
 seeds=${LINE_BUFFER_SEEDS:-"1 2"}
