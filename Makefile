@@ -9,7 +9,7 @@ MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
 UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv/run_tests.sh
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test mutants model clean
+.PHONY: all ci lint elab test mutants model synth clean
 
 all: ci
 
@@ -48,6 +48,10 @@ mutants:
 # PROTOCOL MODEL, OUTSIDE CI
 model:
 	bash dv/protocol/run.sh $(BUILD)/protocol
+
+# SYNTHESIS AND TIMING, OUTSIDE CI
+synth:
+	bash syn/synth.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

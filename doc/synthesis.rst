@@ -1,0 +1,244 @@
+=========
+Synthesis
+=========
+
+The whole unit is synthesized flat for ASAP7 with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner (WC, the SS libraries at 0.63 V and 100 C). The register files are the platform's ``fakeregfile_128x64`` and ``fakeregfile_64x64`` macros behind ``zam_rf_1r1w``, so synthesis reads them as black boxes from their LEF and Liberty views. No other array is over the flow's 4,096-bit memory limit.
+
+``make synth`` runs ``syn/synth.sh build/synth``. The script needs ``FLOW_HOME`` and does three things:
+
+- It runs the ORFS ``synth`` step with ``syn/config.mk`` in the given work folder, which leaves the netlist in ``results/asap7/zam_top/base/1_2_yosys.v``.
+- It runs ``sta`` with ``syn/sta.tcl`` on that netlist, the WC Liberty files and ``syn/constraints.sdc``.
+- It writes ``synth_report.txt`` in the work folder and prints it. The worst slack is the line ``WNS_WC_PS=``.
+
+The script fails when a step fails, when ``check_setup`` finds an unclocked register, an unconstrained endpoint or a loop, or when a report section is missing. Negative slack does not fail it, because slack is a figure to report. Extra ``VARIABLE=VALUE`` arguments go to the flow, so one unit with ports of its own can be run from the same config and SDC, for example ``syn/synth.sh build/synth/fp DESIGN_NAME=zam_fp_alu``.
+
+Flow settings
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Variable
+     - Value
+     - Reason
+   * - ``VERILOG_FILES``
+     - the files of ``rtl/zam.f``
+     - The shipped RTL only. Checkers and the macro simulation models stay out.
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - The RTL uses interfaces, packages and structs.
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - Faster result on ``zam_fp_alu`` (table below).
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - The platform map turns extracted full adders into FAx1 and HAxp5 cells, which ripple. Without it the parallel prefix adders stay and abc sizes them. Faster result on ``zam_fp_alu``.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - the two fakeregfile views in ``$(PLATFORM_DIR)``
+     - Read from the platform, never copied.
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - Synthesis maps at the slow corner. Later steps time both corners. The macros have one Liberty file, so it is read for both corners.
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The macros have no layout.
+   * - ``MACRO_PLACE_HALO``
+     - ``2 2``
+     - For macro placement, not used by synthesis.
+
+Die and core area are not set yet, because synthesis does not need them. At 373,000 cells the unit is far past the size that the flow places and routes whole, so layout will run unit by unit from this config and SDC.
+
+We tried the two open options once on ``zam_fp_alu``, with the same SDC (``syn/synth.sh build/synth/fp DESIGN_NAME=zam_fp_alu`` plus the overrides shown):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15
+
+   * - Options
+     - Cells
+     - Area (um2)
+     - Worst slack (ps)
+   * - ``SYNTH_ARGS=`` with the platform adder map
+     - 6,364
+     - 748.7
+     - -383.7
+   * - ``SYNTH_ARGS=-noabc`` with the platform adder map
+     - 6,706
+     - 791.6
+     - 60.0
+   * - ``SYNTH_ARGS=`` and ``ADDER_MAP_FILE=``
+     - 6,508
+     - 774.7
+     - 254.7
+   * - ``SYNTH_ARGS=-noabc`` and ``ADDER_MAP_FILE=`` (chosen)
+     - 6,613
+     - 786.0
+     - 316.2
+
+Constraints
+===========
+
+``syn/constraints.sdc`` has one clock and applies to every port. ASAP7 Liberty files are in picoseconds and femtofarads, so the SDC is too. The macro Liberty files declare nanoseconds, which the timer converts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk_i``
+     - 2,222 ps (450 MHz)
+     - Target frequency.
+   * - Clock uncertainty
+     - 50 ps setup, 10 ps hold
+     - Jitter and residual skew once the tree is built.
+   * - Input delay, all inputs but ``clk_i``
+     - max 666.6 ps (30 %), min 111.1 ps (5 %)
+     - The home node, LLC and APB logic outside use 30 % of the cycle. The minimum makes hold checks at the ports real.
+   * - Output delay, all outputs
+     - max 666.6 ps (30 %), min 111.1 ps (5 %)
+     - Same budget on the receiving side.
+   * - Driving cell, inputs but ``clk_i`` and ``rst_ni``
+     - ``BUFx2_ASAP7_75t_R``
+     - A realistic input slew.
+   * - Output load
+     - 2 fF
+     - About four gate inputs.
+   * - Timing exceptions
+     - none
+     - Every port is a single-cycle synchronous transfer on ``clk_i``.
+
+``rst_ni`` keeps its input delays but gets no driving cell. Before placement its net to every flop is unbuffered, and one buffer driving it would dominate its timing. The flow buffers it during placement.
+
+The figures are taken before placement, with an ideal clock and no wire load. Routed paths will be slower.
+
+Results
+=======
+
+Measured with ``syn/synth.sh build/synth`` on the whole of ``zam_top``, with the recall engine, barrier engine and watch table in. Synthesis took 52 minutes, nearly all of it in abc on one core, and 2.0 GB. The timing run took under two minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 372,776
+   * - fakeregfile macros
+     - 28
+   * - Area, cells and macros (um2)
+     - 54,621
+   * - Worst setup slack, WC (ps)
+     - -644.6
+   * - Total negative slack, WC (ps)
+     - -3,227,665
+   * - Worst slack, register to register (ps)
+     - -644.6
+   * - Worst slack, input to register (ps)
+     - -599.6
+   * - Worst slack, register to output (ps)
+     - 1,087.5
+   * - Worst slack, input to output (ps)
+     - 313.4
+
+The unit misses 450 MHz at WC by 645 ps. The five worst paths, one per endpoint register, all start at the registered group write of the combiner:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 41 41
+
+   * - Slack (ps)
+     - Cells
+     - Start
+     - End
+   * - -644.6
+     - 58
+     - ``u_combiner.u_merge.group_write_entry_o``
+     - ``u_tracker.u_chain.chain_head_o``
+   * - -638.0
+     - 57
+     - ``u_combiner.u_merge.group_write_entry_o``
+     - ``u_tracker.u_chain.tail_q``
+   * - -614.2
+     - 54
+     - ``u_combiner.u_merge.group_write_entry_o``
+     - ``u_csr.perf_q``
+   * - -584.0
+     - 56
+     - ``u_combiner.u_merge.group_write_entry_o``
+     - ``u_tracker.u_chain.chain_valid_o``
+   * - -573.7
+     - 55
+     - ``u_combiner.u_merge.group_write_entry_o``
+     - ``u_tracker.u_chain.members_q``
+
+Cells counts every cell after the launch point, buffers included. Names are flat register names with the bit index dropped.
+
+Worst slack and failing endpoints per unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 56
+
+   * - Unit
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst path
+   * - ``u_tracker``
+     - -644.6
+     - 3,636
+     - ``u_combiner.u_merge.group_write_entry_o`` to ``u_chain.chain_head_o``
+   * - ``u_csr``
+     - -614.2
+     - 55
+     - ``u_combiner.u_merge.group_write_entry_o`` to ``perf_q``
+   * - ``u_combiner``
+     - -533.2
+     - 1,353
+     - ``u_merge.group_write_entry_o`` to ``u_merge.older_q``
+   * - ``u_watch_table``
+     - -393.2
+     - 512
+     - ``rst_ni`` to ``reason_q``
+   * - ``u_line_buffer``
+     - -365.2
+     - 1,174
+     - ``rst_ni`` to ``u_wake.watched_q``
+   * - ``u_barrier``
+     - -297.7
+     - 61
+     - ``u_csr.barrier_clear_q`` to ``u_release_arb.mask_q``
+   * - ``u_fill_engine``
+     - -244.3
+     - 1,209
+     - ``u_mshr.pending_q`` to ``u_mshr.u_pick.mask_q``
+   * - ``u_recall_engine``
+     - -167.6
+     - 128
+     - ingress chain queue storage to ``recall_block_o``
+   * - ``u_ingress``
+     - 274.8
+     - 0
+     -
+   * - ``u_response``
+     - 749.1
+     - 0
+     -
+
+Cell names are lost inside a flat netlist, so we also ran ``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``, which keeps the unit boundaries. Its own figures are worse (-1,865.8 ps) because no optimization crosses a boundary, and they are not the measure. The boundaries along the failing paths show three cones:
+
+- Issue to merge. The group write of ``u_combiner.u_merge`` feeds the issue check in ``u_tracker.u_issue`` (about 0.9 ns in that run) and its slot arbiter (0.7 ns), then the chain pop in ``u_tracker.u_chain`` (0.7 ns), the merge decision back in ``u_merge`` (0.5 ns), and last the chain update and the merge counter in ``u_csr``. Issue and merge of one group are decided in the same cycle.
+- Miss to victim. The head of the ingress chain queue feeds the victim choice in ``u_fill_engine.u_victim`` (1.3 ns), whose result is written in the same cycle into the line buffer directory, ``u_recall_engine.recall_block_o`` and the fill table.
+- Pass to wake. The tracker's pass valid, gated by ``rst_ni``, runs through the in-flight vector of ``u_line_buffer.u_rmw`` and the wake priority encoder in ``u_wake`` into the wake slot decode of ``u_watch_table``. The gate puts the reset port, with its 30 % input delay, at the head of this cone.
+
+The barrier release arbiter and the MSHR pick mask pass with 863 ps and 1,156 ps in the hierarchical run. Their depth in the flat netlist comes from how abc mapped it, so they are to be checked again once the three cones are fixed.
+
+Not run
+=======
+
+- Floorplan, placement, clock tree, routing and the timing after them. ``make pnr`` is separate.
+- Hold and BC figures. With an ideal clock they say little before the clock tree.
+- Gate-level simulation of the netlist.

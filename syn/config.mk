@@ -1,0 +1,31 @@
+export DESIGN_NAME = zam_top
+export PLATFORM    = asap7
+
+ZAM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+# SOURCES
+export VERILOG_FILES = $(addprefix $(ZAM_ROOT)/,$(shell sed -e 's/\#.*//' $(ZAM_ROOT)/rtl/zam.f))
+export SDC_FILE      = $(ZAM_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# The platform adder map turns every extracted full adder into an FAx1 or
+# HAxp5 cell, a ripple of weak cells, so it is left empty to keep the parallel
+# prefix adders and let abc size them.
+export ADDER_MAP_FILE =
+
+# REGISTER FILE MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2

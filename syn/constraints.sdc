@@ -1,0 +1,25 @@
+set clk_period 2222
+
+# CLOCK
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+set_clock_uncertainty -setup 50 [get_clocks clk_i]
+set_clock_uncertainty -hold 10 [get_clocks clk_i]
+
+# PORT DELAYS
+set in_ports [delete_from_list [all_inputs] [get_ports clk_i]]
+set out_ports [all_outputs]
+
+set_input_delay -max [expr {0.30 * $clk_period}] -clock clk_i $in_ports
+set_input_delay -min [expr {0.05 * $clk_period}] -clock clk_i $in_ports
+set_output_delay -max [expr {0.30 * $clk_period}] -clock clk_i $out_ports
+set_output_delay -min [expr {0.05 * $clk_period}] -clock clk_i $out_ports
+
+# PORT DRIVE AND LOAD
+# The reset input gets no driving cell, because before placement its net to
+# every flop is unbuffered and a single buffer would dominate its timing.
+set data_ports [delete_from_list $in_ports [get_ports rst_ni]]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_ports
+set_load 2.0 $out_ports
+
+# EXCEPTIONS
+# None. Every input and output is a synchronous single-cycle transfer on clk_i.

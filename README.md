@@ -92,13 +92,14 @@ Each figure below was printed by the named test in `make test` (top-level run `d
 | miss stream, 40-cycle fills | 0.75 ops per cycle | 0.768 (889 set-full hold cycles, MSHR reuse 41.1 cycles) | `miss_stream` |
 | recall, acceptance to last write-back beat | 48 cycles | 17 at most over 16 recalls | `recall_latency` |
 | barrier release after the completing arrival | 8 cycles | 6 at most | `barrier_release_latency` |
-| clock | 450 MHz at the ASAP7 slow corner | not measured | none yet |
+| clock | 450 MHz at the ASAP7 slow corner | missed: worst setup slack -645 ps before placement (372,776 cells) | `make synth` |
 
-The protocol models pass in `make model` (672,029 and 2,823,012 states). No synthesis or layout figure exists yet, so the 450 MHz target is unproven.
+The protocol models pass in `make model` (672,029 and 2,823,012 states). `make synth` gives pre-placement figures only (ideal clock, no wires), described in `doc/synthesis.rst`. No layout has been run.
 
 ## Known issues
 
 - The forced issue bubbles for a recall that finds its slot's fill words still staged (rule 11 of the protocol model note) are not built. The line buffer's 8-cycle starvation bubble bounds that wait, so it costs recall latency but cannot hang.
 - A victim choice can take a recalled line's way between the recall's acceptance and its drain (rule 8 of the protocol model note is not met as written). Ownership stays correct and the line is written back once, but its watchers get reason EVICT instead of RECALL.
 - The line buffer reports one error per cycle. A second ECC error in the same cycle is dropped from the counters. A double-bit error found by a victim readout poisons the beat but is not logged.
-- Synthesis, timing, coverage, formal proofs and place and route (`make synth`, `make coverage`, `make formal`, `make pnr`) do not exist yet. The forwarding loop was built as one 64-bit add and a 2:1 mux, but no timing figure of the whole block has been measured.
+- The clock target is missed before placement by 645 ps at the slow corner (`make synth`). The failing cones are the tracker's issue and chain pop feeding the combiner's merge decision in one cycle, the miss path from the ingress queue through victim choice into the directory, recall block and fill table, and the pass-valid path through the line buffer's in-flight vector into the watch table. They need pipelining in the RTL.
+- Coverage, formal proofs and place and route (`make coverage`, `make formal`, `make pnr`) do not exist yet.
