@@ -15,4 +15,3 @@ rtl/chk/zam_watch_table_chk.sv
 rtl/chk/zam_response_chk.sv
 rtl/chk/zam_csr_chk.sv
 rtl/chk/zam_top_chk.sv
-rtl/chk/zam_bind.sv

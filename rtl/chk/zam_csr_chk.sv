@@ -90,3 +90,28 @@ module zam_csr_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_q != '0 |-> log_valid_q);
 
 endmodule
+
+bind zam_csr zam_csr_chk u_zam_csr_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .psel_i       (psel_i),
+    .penable_i    (penable_i),
+    .pwrite_i     (pwrite_i),
+    .paddr_i      (paddr_i),
+    .pwdata_i     (pwdata_i),
+    .pstrb_i      (pstrb_i),
+    .prdata_o     (prdata_o),
+    .pready_o     (pready_o),
+    .pslverr_o    (pslverr_o),
+    .irq_o        (irq_o),
+    .barrier_clear(ctrl_o.barrier_clear),
+    .irq_status_q (irq_status_q),
+    .irq_enable_q (irq_enable_q),
+    .log_valid_q  (log_valid_q),
+    .log_clear    (log_clear),
+    .overflow_q   (overflow_q),
+    .ecc_single_q (ecc_single_q),
+    .illegal_q    (illegal_q),
+    .barrier_err_q(barrier_err_q),
+    .watch_full_q (watch_full_q)
+);

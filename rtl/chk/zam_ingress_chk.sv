@@ -163,3 +163,36 @@ module zam_ingress_chk
   );
 
 endmodule
+
+bind zam_ingress zam_ingress_chk #(
+    .SKID_DEPTH(SKID_DEPTH)
+) u_zam_ingress_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .req_ready_o       (req_ready_o),
+    .ready_q           (ready_q),
+    .accept            (accept),
+    .free_q            (free_q),
+    .next_entry_q      (next_entry_q),
+    .next_valid_q      (next_valid_q),
+    .used_q            (used_q),
+    .pending_q         (pending_q),
+    .capture_valid_q   (capture_valid_q),
+    .chain_push        (chain_push),
+    .chain_push_ready  (chain_push_ready),
+    .bar_push          (bar_push),
+    .bar_push_ready    (bar_push_ready),
+    .illegal_push      (illegal_push),
+    .illegal_push_ready(illegal_push_ready),
+    .chain_valid       (chain.valid),
+    .chain_ready       (chain.ready),
+    .chain_req         (chain.req),
+    .bar_valid         (bar.valid),
+    .bar_ready         (bar.ready),
+    .bar_req           (bar.req),
+    .illegal_valid     (illegal.valid),
+    .illegal_ready     (illegal.ready),
+    .illegal_rsp       (illegal.rsp),
+    .free_valid        (free.valid),
+    .free_entry        (free.entry)
+);

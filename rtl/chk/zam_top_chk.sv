@@ -287,3 +287,5 @@ module zam_top_chk
   );
 
 endmodule
+
+bind zam_top zam_top_chk u_zam_top_chk (.*);

@@ -20,7 +20,6 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   "$root/rtl/zam_response.sv" \
   -f "$root/rtl/lib/zam_lib_chk.f" \
   "$root/rtl/chk/zam_response_chk.sv" \
-  "$root/dv/unit/response/tb_zam_response_bind.sv" \
   "$root/dv/unit/response/tb_zam_response.sv" >"$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "0 passed, 1 failed"
