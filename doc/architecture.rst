@@ -68,14 +68,75 @@ Ingress takes one request per cycle while it holds a free entry. The entry comes
 Append
 ------
 
-The append stage looks up the line in the directory. On a miss it asks the fill engine for a victim way in the line's set. The fill engine picks by pseudo-LRU among ways that are not busy, preferring invalid ways and then unwatched ones, and commits the choice in the same cycle: the new line is installed as need-fill, its ReadUnique is queued, and a valid victim's address enters the pending-write-back table with its readout queued. A way is busy while it has a chain, a pass in flight, a fill, a readout, a recall or a first pass owed. When no way is free or the table is full, the append stage holds and counts a set-full hold cycle.
+The append stage has two cycles, A1 and A2, and takes one op per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Input
+     - Work
+   * - A1
+     - head of the ingress chain queue
+     - directory lookup, corrected by the allocation and release of the same cycle, result registered with the op
+   * - A2
+     - op, hit and slot from flops
+     - victim choice on a miss, allocation, merge decision, link, entry RAM write
+
+A1 looks the line up in the directory and registers the op together with the hit and the slot. The directory still shows the state before the allocation and release that happen in the same cycle, so the registered result is corrected for them:
+
+- An allocation of the same line by the op in A2 turns the result into a hit on the allocated slot. Two ops on one line in consecutive cycles therefore end in one slot.
+- An allocation of the hit slot for another line turns the result into a miss.
+- A release of the hit slot without refill turns the result into a miss. A release with refill leaves the hit, because the slot goes back to need-fill with the same line.
+
+A2 works only from its own flops and the registered state of the other units. On a miss it asks the fill engine for a victim way in the line's set. The fill engine picks by pseudo-LRU among ways that are not busy, preferring invalid ways and then unwatched ones, and commits the choice in the same cycle: the new line is installed as need-fill, its ReadUnique is queued, and a valid victim's address enters the pending-write-back table with its readout queued. A way is busy while it has a chain, a pass in flight, a fill, a readout, a recall or a first pass owed. The allocation is written into the directory state and the chain at the end of the cycle, so a miss on the same set in the next cycle sees the way as need-fill and busy and picks another.
 
 The op is linked at the tail of the slot's chain. In the same cycle the combiner decides whether it joins the slot's open tail group (same word, size and class, fewer than four members). Merging is therefore settled at link time. The combiner folds the operand into the group's combined value in a pipelined step and marks the group busy until the fold is written, and a busy group does not issue.
+
+An op in A2 holds in two cases, and it is evaluated again in every cycle that it holds:
+
+- No way is free or the table is full. The set-full hold counter counts the cycle, and the next cycle asks again with the state of that cycle.
+- Its hit slot is released without refill in this cycle. The release was decided on a chain that did not include the op, so the op does not link. Its hit is cleared at the end of the cycle, and it asks for a victim in the next cycle.
+
+The chain queue is popped when A2 is empty or links in that cycle, so back-to-back ops move through at one per cycle and MSHR reuse is not lengthened. A recall accepted while an op sits in A1 or A2 reaches it through victim choice in A2, which sees the recall in its own cycle, and through the release rules above. A recall of a line that an op has already hit only blocks issue, and the op stays in the chain like any other.
+
+The victim interface is driven from the A2 flops. The tracker also drives ``look_valid`` and ``look_set``, which give the set of the op that will be in A2 in the next cycle (the op held in A2, or the op entering it). The fill engine may use them to register the way state of that set one cycle early. If it does, it must apply the allocation and any recall of the current cycle to the registered copy, because both change the set after ``look_set`` was sampled.
+
+On reset the A2 valid bit is cleared. The registered op, hit and slot need no reset.
 
 Issue
 -----
 
 Each cycle the tracker issues one group from the slots whose head group is ready: line valid, group not busy, no recall block and no FP interlock. A slot with its first pass owed wins. Issue reads the operand RAM and the group RAM and hands the pass to the line buffer. Issue is the only place where an op waits. After an FP pass the slot does not issue again for three cycles, so the next pass can take the FP result from forwarding.
+
+The readiness of the head group is kept in one flop per slot, so the arbiter request is a flop output ANDed with flop outputs of other units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Source
+   * - chain valid, head group not busy, FP gap over
+     - per-slot ready flop in the tracker
+   * - line valid
+     - directory state flop
+   * - no recall block, or first pass owed
+     - recall engine block flop and tracker owed flop
+
+Issue never looks at the combiner in the same cycle. A group is busy in the two cycles after an op links into it, which are the cycles of the combiner's fold and write. The tracker records the slot of the previous cycle's link and derives busy from it. Links always go to the tail of a chain, so a head group can only be busy while it is the tail or the group just before it. The ready flop of a slot is computed from:
+
+- the chain valid bit and whether the head is the tail, both from flops,
+- the link of this cycle and of the previous cycle into the slot,
+- the FP gap counter after this cycle,
+- the pop of this cycle.
+
+For the slot that issues, the ready flop is set from the next group in its chain, which the chain holds in flops. The next group is ready when it exists, when no link into the slot in this or the previous cycle can have touched it, and when the issued group was not FP. The same slot can therefore issue its next group in the next cycle.
+
+Whether a link joins the tail group or opens a new one is decided in the same cycle as issue. The ready logic does not wait for that decision and treats every link as a change to the tail group. A slot whose tail group is the next to issue can lose one cycle when an op opens a new group behind it. Under a hot word the tail group takes a link in nearly every cycle anyway, so the loss does not show.
+
+The arbiter splits the 128 slots into eight groups of 16. Each group has its own round-robin pointer, and a round-robin pointer over the eight groups picks among groups with a request. Both levels work in the same cycle on the OR of each group's requests. A group pointer moves only when its group wins, so a slot that keeps requesting is served within 128 issues while no first pass is owed. The first-pass-owed filter is applied to the whole request vector before both levels.
+
+The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and the head-is-tail flop of the issued slot, not from the group number read out of the chain. Ready flops and the record of the last link are reset to zero.
 
 Read-modify-write pipeline
 --------------------------
