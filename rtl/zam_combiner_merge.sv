@@ -20,7 +20,8 @@ module zam_combiner_merge
 
     // CLOSE AND BUSY
     input  logic                         close_valid_i,
-    input  zam_entry_t                   close_group_i,
+    input  zam_slot_t                    close_slot_i,
+    input  logic                         close_last_i,
     output logic       [ZAM_ENTRIES-1:0] group_busy_o,
 
     // GROUP AND MEMBER WRITES
@@ -128,7 +129,7 @@ module zam_combiner_merge
 
   for (genvar index = 0; index < ZAM_OPEN_GROUPS; index++) begin : g_match
     assign slot_hit[index] = open_q[index] && (open_slot_q[index] == append_slot_i);
-    assign closing[index] = close_valid_i && (open_group_q[index] == close_group_i);
+    assign closing[index] = close_valid_i && close_last_i && (open_slot_q[index] == close_slot_i);
     assign fields_match[index] =
         (open_word_q[index] == append_req_i.word) &&
         (open_offset_q[index] == append_req_i.byte_offset) &&

@@ -13,10 +13,15 @@ interface zam_merge_if
 
   // close on issue
   logic                      close_valid;
+  zam_slot_t                 close_slot;
+  logic                      close_last;   // the issued group is the tail of its slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The issued group number and the busy vector are read by checkers only.
   zam_entry_t                close_group;
 
   // a merge into the group is still being folded in
   logic [ZAM_ENTRIES-1:0]    group_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // combined operand read at issue, data one cycle later
   logic                      read_valid;
@@ -32,6 +37,8 @@ interface zam_merge_if
       input merge_group,
       input merge_index,
       output close_valid,
+      output close_slot,
+      output close_last,
       output close_group,
       input group_busy,
       output read_valid,
@@ -48,6 +55,8 @@ interface zam_merge_if
       output merge_group,
       output merge_index,
       input close_valid,
+      input close_slot,
+      input close_last,
       input close_group,
       output group_busy,
       input read_valid,

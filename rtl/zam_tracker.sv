@@ -57,69 +57,124 @@ module zam_tracker
   endfunction
 
   logic         [ZAM_SLOTS-1:0] chain_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Observed by the bound checker only.
   zam_entry_t   [ZAM_SLOTS-1:0] chain_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [ZAM_SLOTS-1:0] chain_single;
   zam_slot_t                    look_slot;
   zam_entry_t                   look_group;
   zam_members_t                 look_members;
   logic                         look_fp;
+  logic                         look_next_last;
   logic                         issue_valid;
   zam_slot_t                    issue_slot;
+  logic         [ZAM_SLOTS-1:0] issue_grant;
   logic                         refill_read;
   zam_slot_t                    refill_slot;
   entry_row_t                   write_row;
   entry_row_t                   read_row;
 
-  // APPEND STAGE
-  // A hit on a slot that its recall releases in this cycle without a refill
-  // waits one cycle, so the op finds the line gone and takes a new slot.
-  logic                         hit;
-  logic                         release_clash;
-  logic                         slot_found;
-  logic                         accept;
-  zam_slot_t                    append_slot;
+  // APPEND STAGE A1
+  // The directory shows the state before this cycle's allocation and release,
+  // so the registered lookup is corrected for both.
+  logic                         lookup_taken;
+  logic                         lookup_released;
+  logic                         lookup_bypass;
+  logic                         first_hit;
+  zam_slot_t                    first_slot;
 
   assign dir.lookup_line_addr = chain.req.line_addr;
-  assign hit = dir.lookup_hit;
-  assign release_clash = residency.release_valid && !residency.release_refill &&
+
+  assign lookup_taken = dir.alloc_valid && (dir.alloc_slot == dir.lookup_slot);
+  assign lookup_released = residency.release_valid && !residency.release_refill &&
       (residency.release_slot == dir.lookup_slot);
+  assign lookup_bypass = dir.alloc_valid && (dir.alloc_line_addr == chain.req.line_addr);
 
-  assign victim.req_valid = rst_ni && chain.valid && !hit;
-  assign victim.req_line_addr = chain.req.line_addr;
+  assign first_hit = (dir.lookup_hit && !lookup_taken && !lookup_released) || lookup_bypass;
+  assign first_slot = lookup_bypass ? dir.alloc_slot : dir.lookup_slot;
 
-  assign slot_found = hit ? !release_clash : victim.grant;
-  assign chain.ready = rst_ni && slot_found;
-  assign accept = chain.valid && chain.ready;
-  assign append_slot = hit ? dir.lookup_slot : victim.slot;
+  // APPEND STAGE A2
+  logic                         second_valid_q;
+  zam_chain_req_t               second_req_q;
+  logic                         second_hit_q;
+  zam_slot_t                    second_slot_q;
+  logic                         release_clash;
+  logic                         link;
+  logic                         advance;
+  zam_slot_t                    link_slot;
+
+  // A hit on a slot that its recall releases in this cycle without a refill
+  // does not link. The release saw no chain, so the op would be left on an
+  // invalid slot. It asks for a victim in the next cycle instead.
+  assign release_clash = second_valid_q && second_hit_q && residency.release_valid &&
+      !residency.release_refill && (residency.release_slot == second_slot_q);
+
+  assign victim.req_valid = rst_ni && second_valid_q && !second_hit_q;
+  assign victim.req_line_addr = second_req_q.line_addr;
+
+  assign link = rst_ni && second_valid_q && (second_hit_q ? !release_clash : victim.grant);
+  assign advance = !second_valid_q || link;
+  assign chain.ready = rst_ni && advance;
+  assign link_slot = second_hit_q ? second_slot_q : victim.slot;
 
   assign dir.alloc_valid = victim.req_valid && victim.grant;
   assign dir.alloc_slot = victim.slot;
-  assign dir.alloc_line_addr = chain.req.line_addr;
+  assign dir.alloc_line_addr = second_req_q.line_addr;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      second_valid_q <= 1'b0;
+    end else if (advance) begin
+      second_valid_q <= chain.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      second_req_q  <= chain.req;
+      second_hit_q  <= first_hit;
+      second_slot_q <= first_slot;
+    end else if (release_clash) begin
+      second_hit_q <= 1'b0;
+    end
+  end
+
+  // Set of the op that occupies A2 in the next cycle, for the fill engine.
+  assign victim.look_valid = rst_ni && (!advance || chain.valid);
+  assign victim.look_set = advance ? zam_set_of(
+      chain.req.line_addr
+  ) : zam_set_of(
+      second_req_q.line_addr
+  );
 
   // MERGE DECISION
-  assign merge.append_valid = accept;
-  assign merge.append_req = chain.req;
-  assign merge.append_slot = append_slot;
-  assign merge.append_first = !chain_valid[append_slot];
+  assign merge.append_valid = link;
+  assign merge.append_req = second_req_q;
+  assign merge.append_slot = link_slot;
+  assign merge.append_first = !second_hit_q || !chain_valid[second_slot_q];
 
   // CHAINS
   zam_tracker_chain u_chain (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_valid_i  (accept && !merge.merge),
-      .push_slot_i   (append_slot),
-      .push_entry_i  (chain.req.entry),
-      .push_fp_i     (chain.req.op_class == ZAM_CL_FP),
-      .join_valid_i  (merge.merge),
-      .join_group_i  (merge.merge_group),
-      .join_entry_i  (chain.req.entry),
-      .join_index_i  (merge.merge_index),
-      .look_slot_i   (look_slot),
-      .pop_valid_i   (issue_valid),
-      .look_group_o  (look_group),
-      .look_members_o(look_members),
-      .look_fp_o     (look_fp),
-      .chain_valid_o (chain_valid),
-      .chain_head_o  (chain_head)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_valid_i    (link && !merge.merge),
+      .push_slot_i     (link_slot),
+      .push_entry_i    (second_req_q.entry),
+      .push_fp_i       (second_req_q.op_class == ZAM_CL_FP),
+      .join_valid_i    (merge.merge),
+      .join_group_i    (merge.merge_group),
+      .join_entry_i    (second_req_q.entry),
+      .join_index_i    (merge.merge_index),
+      .look_slot_i     (look_slot),
+      .pop_valid_i     (issue_valid),
+      .look_group_o    (look_group),
+      .look_members_o  (look_members),
+      .look_fp_o       (look_fp),
+      .look_next_last_o(look_next_last),
+      .chain_valid_o   (chain_valid),
+      .chain_head_o    (chain_head),
+      .chain_single_o  (chain_single)
   );
 
   // ISSUE
@@ -127,9 +182,11 @@ module zam_tracker
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .chain_valid_i    (chain_valid),
-      .chain_head_i     (chain_head),
-      .group_busy_i     (merge.group_busy),
+      .chain_single_i   (chain_single),
       .head_fp_i        (look_fp),
+      .head_next_last_i (look_next_last),
+      .link_valid_i     (link),
+      .link_slot_i      (link_slot),
       .slot_state_i     (dir.state),
       .recall_block_i   (recall_block_i),
       .bubble_i         (pass.bubble),
@@ -140,6 +197,7 @@ module zam_tracker
       .retire_slot_i    (pass.retire_slot),
       .issue_valid_o    (issue_valid),
       .issue_slot_o     (issue_slot),
+      .issue_grant_o    (issue_grant),
       .slot_busy_o      (victim.slot_busy),
       .inflight_zero_o  (inflight_zero_o),
       .first_pass_owed_o(first_pass_owed_o)
@@ -147,21 +205,24 @@ module zam_tracker
 
   assign look_slot = refill_read ? refill_slot : issue_slot;
 
+  // The open group of a slot is its tail, so it closes when the issued head is the tail.
   assign merge.close_valid = issue_valid;
+  assign merge.close_slot = issue_slot;
+  assign merge.close_last = |(issue_grant & chain_single);
   assign merge.close_group = look_group;
   assign merge.read_valid = issue_valid;
   assign merge.read_group = look_group;
 
   // ENTRY RAM
   always_comb begin
-    write_row.line_addr   = chain.req.line_addr;
-    write_row.word        = chain.req.word;
-    write_row.byte_offset = chain.req.byte_offset;
-    write_row.size        = chain.req.size;
-    write_row.op_class    = chain.req.op_class;
-    write_row.fp_op       = chain.req.fp_op;
-    write_row.fp_fmt      = chain.req.fp_fmt;
-    write_row.compare     = chain.req.compare & size_mask(chain.req.size);
+    write_row.line_addr   = second_req_q.line_addr;
+    write_row.word        = second_req_q.word;
+    write_row.byte_offset = second_req_q.byte_offset;
+    write_row.size        = second_req_q.size;
+    write_row.op_class    = second_req_q.op_class;
+    write_row.fp_op       = second_req_q.fp_op;
+    write_row.fp_fmt      = second_req_q.fp_fmt;
+    write_row.compare     = second_req_q.compare & size_mask(second_req_q.size);
   end
 
   zam_rf_1r1w #(
@@ -172,8 +233,8 @@ module zam_tracker
       .rd_en_i  (issue_valid || refill_read),
       .rd_addr_i(look_group),
       .rd_data_o(read_row),
-      .wr_en_i  (accept),
-      .wr_addr_i(chain.req.entry),
+      .wr_en_i  (link),
+      .wr_addr_i(second_req_q.entry),
       .wr_data_i(write_row),
       .wr_mask_i('1)
   );
@@ -238,7 +299,7 @@ module zam_tracker
   );
 
   // PERFORMANCE EVENTS
-  assign perf_ops_o = accept;
+  assign perf_ops_o = link;
   assign perf_passes_o = pass.valid;
   assign perf_merged_o = merge.merge;
   assign perf_set_full_hold_o = victim.req_valid && !victim.grant;

@@ -23,10 +23,12 @@ module zam_tracker_chain
     output zam_entry_t   look_group_o,
     output zam_members_t look_members_o,
     output logic         look_fp_o,
+    output logic         look_next_last_o,
 
     // CHAIN STATE
     output logic       [ZAM_SLOTS-1:0] chain_valid_o,
-    output zam_entry_t [ZAM_SLOTS-1:0] chain_head_o
+    output zam_entry_t [ZAM_SLOTS-1:0] chain_head_o,
+    output logic       [ZAM_SLOTS-1:0] chain_single_o
 );
 
   // SLOT CHAINS
@@ -49,6 +51,7 @@ module zam_tracker_chain
   assign look_fp_o = fp_q[look_group_o];
   assign look_next = next_q[look_group_o];
   assign look_last = look_group_o == tail_q[look_slot_i];
+  assign look_next_last_o = look_next == tail_q[look_slot_i];
 
   // CHAIN POINTERS
   always_ff @(posedge clk_i) begin
@@ -108,5 +111,9 @@ module zam_tracker_chain
 
   assign chain_valid_o = valid_q;
   assign chain_head_o  = head_q;
+
+  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_single
+    assign chain_single_o[slot] = valid_q[slot] && (head_q[slot] == tail_q[slot]);
+  end
 
 endmodule

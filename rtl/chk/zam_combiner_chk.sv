@@ -14,6 +14,8 @@ module zam_combiner_chk
     input zam_entry_t                    merge_group_i,
     input logic       [ZAM_MEMBER_W-1:0] merge_index_i,
     input logic                          close_valid_i,
+    input zam_slot_t                     close_slot_i,
+    input logic                          close_last_i,
     input zam_entry_t                    close_group_i,
     input logic       [ ZAM_ENTRIES-1:0] group_busy_i,
     input logic                          read_valid_i,
@@ -43,6 +45,17 @@ module zam_combiner_chk
     assign slot_open[index] = open_i[index] && (open_slot_i[index] == append_slot_i);
     assign merge_target[index] = slot_open[index] && (open_group_i[index] == merge_group_i) &&
         (open_last_i[index] + ZAM_MEMBER_W'(1) == merge_index_i);
+
+    // The close by slot must pick exactly the open group that issues.
+    a_close_by_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        close_valid_i && open_i[index] && (open_slot_i[index] == close_slot_i) |->
+        close_last_i == (open_group_i[index] == close_group_i));
+
+    a_close_open_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        close_valid_i && open_i[index] && (open_group_i[index] == close_group_i) |->
+        (open_slot_i[index] == close_slot_i) && close_last_i);
 
     a_open_not_full :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -131,6 +144,8 @@ bind zam_combiner zam_combiner_chk u_zam_combiner_chk (
     .merge_group_i (merge.merge_group),
     .merge_index_i (merge.merge_index),
     .close_valid_i (merge.close_valid),
+    .close_slot_i  (merge.close_slot),
+    .close_last_i  (merge.close_last),
     .close_group_i (merge.close_group),
     .group_busy_i  (merge.group_busy),
     .read_valid_i  (merge.read_valid),

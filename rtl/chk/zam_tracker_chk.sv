@@ -9,7 +9,15 @@ module zam_tracker_chk
     input logic                       chain_valid_i,
     input logic                       chain_ready_i,
     input zam_entry_t                 chain_entry_i,
-    input logic                       lookup_hit_i,
+    input zam_line_addr_t             chain_line_addr_i,
+    input logic                       stage_valid_i,
+    input zam_line_addr_t             stage_line_addr_i,
+    input logic                       stage_hit_i,
+    input zam_slot_t                  stage_slot_i,
+    input logic                       look_valid_i,
+    input logic       [ZAM_SET_W-1:0] look_set_i,
+    input logic                       link_valid_i,
+    input zam_slot_t                  link_slot_i,
     input logic                       victim_req_i,
     input logic                       victim_grant_i,
     input logic                       alloc_valid_i,
@@ -25,6 +33,8 @@ module zam_tracker_chk
     input zam_entry_t                        issue_group_i,
     input logic                              issue_fp_i,
     input logic            [  ZAM_SLOTS-1:0] chain_nonempty_i,
+    input zam_entry_t      [  ZAM_SLOTS-1:0] chain_head_i,
+    input logic            [  ZAM_SLOTS-1:0] ready_flop_i,
     input logic            [  ZAM_SLOTS-1:0] slot_ready_i,
     input logic                              close_valid_i,
     input zam_entry_t                        close_group_i,
@@ -115,12 +125,44 @@ module zam_tracker_chk
   end
 
   // APPEND
-  a_ready_has_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> lookup_hit_i || victim_grant_i);
+  logic                 last_link_q;
+  zam_line_addr_t       last_line_q;
+  zam_slot_t            last_slot_q;
+  logic                 clash;
+  logic [ZAM_SLOTS-1:0] linked_q;  // link into the slot one cycle back
+  logic [ZAM_SLOTS-1:0] linked_before_q;  // two cycles back
+
+  assign clash = stage_valid_i && stage_hit_i && release_valid_i && !release_refill_i &&
+      (release_slot_i == stage_slot_i);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_link_q <= 1'b0;
+      linked_q <= '0;
+      linked_before_q <= '0;
+    end else begin
+      last_link_q <= link_valid_i;
+      linked_before_q <= linked_q;
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        linked_q[slot] <= link_valid_i && (link_slot_i == ZAM_SLOT_W'(slot));
+      end
+    end
+    last_line_q <= stage_line_addr_i;
+    last_slot_q <= link_slot_i;
+  end
+
+  a_link_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_valid_i |-> stage_valid_i && (stage_hit_i || victim_grant_i));
+
+  a_link_hit_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_valid_i && stage_hit_i |-> (link_slot_i == stage_slot_i) &&
+      (slot_state_i[link_slot_i] != ZAM_SLOT_INVALID));
 
   a_victim_on_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_req_i == (chain_valid_i && !lookup_hit_i));
+      victim_req_i == (stage_valid_i && !stage_hit_i));
 
   a_alloc_on_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -131,10 +173,37 @@ module zam_tracker_chk
 
   a_hold_without_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chain_valid_i && !lookup_hit_i && !victim_grant_i |-> !chain_ready_i);
+      victim_req_i && !victim_grant_i |-> !link_valid_i && !chain_ready_i);
 
-  a_append_on_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) append_valid_i == accept);
+  a_hold_on_clash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clash |-> !link_valid_i);
+
+  a_clash_then_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clash |=> stage_valid_i && !stage_hit_i);
+
+  // A2 takes one op per cycle, so a link frees the stage for the next op.
+  a_back_to_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !stage_valid_i || link_valid_i |-> chain_ready_i);
+
+  a_stage_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accept |=> stage_valid_i && (stage_line_addr_i == $past(chain_line_addr_i)));
+
+  a_look_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      look_valid_i |=> stage_valid_i && (zam_set_of(stage_line_addr_i) == $past(look_set_i)));
+
+  a_look_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !look_valid_i |=> !stage_valid_i);
+
+  a_one_line_one_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_valid_i && last_link_q && (stage_line_addr_i == last_line_q) |->
+      link_slot_i == last_slot_q);
+
+  a_append_on_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) append_valid_i == link_valid_i);
 
   a_append_free_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !live_q[chain_entry_i]);
@@ -212,6 +281,19 @@ module zam_tracker_chk
     a_inflight_bounded :
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(inflight_q[slot]) < INFLIGHT_LIMIT);
 
+    // The ready flop never claims a busy head, and it is exact when no op
+    // linked into the slot in the two cycles before.
+    a_ready_safe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ready_flop_i[slot] |-> chain_nonempty_i[slot] && !group_busy_i[chain_head_i[slot]] &&
+        (int'(since_fp_q[slot]) >= ZAM_FP_ISSUE_GAP - 1));
+
+    a_ready_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !linked_q[slot] && !linked_before_q[slot] |-> ready_flop_i[slot] ==
+        (chain_nonempty_i[slot] && !group_busy_i[chain_head_i[slot]] &&
+         (int'(since_fp_q[slot]) >= ZAM_FP_ISSUE_GAP - 1)));
+
     a_busy_definition :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         slot_busy_i[slot] == (chain_nonempty_i[slot] || !inflight_zero_i[slot] ||
@@ -257,7 +339,7 @@ module zam_tracker_chk
   a_reset_quiet :
   assert property (@(posedge clk_i)
       !rst_ni |-> !chain_ready_i && !victim_req_i && !alloc_valid_i && !append_valid_i &&
-      !issue_valid_i && !pass_valid_i && !refill_valid_i);
+      !link_valid_i && !look_valid_i && !issue_valid_i && !pass_valid_i && !refill_valid_i);
 
 endmodule
 
@@ -267,7 +349,15 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .chain_valid_i     (chain.valid),
     .chain_ready_i     (chain.ready),
     .chain_entry_i     (chain.req.entry),
-    .lookup_hit_i      (dir.lookup_hit),
+    .chain_line_addr_i (chain.req.line_addr),
+    .stage_valid_i     (second_valid_q),
+    .stage_line_addr_i (second_req_q.line_addr),
+    .stage_hit_i       (second_hit_q),
+    .stage_slot_i      (second_slot_q),
+    .look_valid_i      (victim.look_valid),
+    .look_set_i        (victim.look_set),
+    .link_valid_i      (link),
+    .link_slot_i       (link_slot),
     .victim_req_i      (victim.req_valid),
     .victim_grant_i    (victim.grant),
     .alloc_valid_i     (dir.alloc_valid),
@@ -281,6 +371,8 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .issue_group_i     (look_group),
     .issue_fp_i        (look_fp),
     .chain_nonempty_i  (chain_valid),
+    .chain_head_i      (chain_head),
+    .ready_flop_i      (u_issue.ready_q),
     .slot_ready_i      (u_issue.ready),
     .close_valid_i     (merge.close_valid),
     .close_group_i     (merge.close_group),

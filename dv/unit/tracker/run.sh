@@ -25,7 +25,7 @@ files=(
   "$root/dv/unit/tracker/tb_tracker.sv"
 )
 
-if ! verilator --binary --timing --assert -j 4 --top-module tb_tracker \
+if ! verilator --binary --timing --assert -j 3 --top-module tb_tracker \
     --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
     -O2 --Mdir "$build/obj" -o tb_tracker "${files[@]}" > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
@@ -33,7 +33,7 @@ if ! verilator --binary --timing --assert -j 4 --top-module tb_tracker \
   exit 1
 fi
 
-tests=(order fp_gap hold recall hot_off hot_on backlog scattered
+tests=(order fp_gap hold recall hot_off hot_on backlog scattered append
        random:11 random:12 random:13 random:14 random:15 random:16 random:17 random:18)
 passed=0
 failed=0

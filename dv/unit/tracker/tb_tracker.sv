@@ -26,6 +26,7 @@ module tb_tracker;
     bit             starts_group;  // directed tests: expected first member of a group
     bit             directed;
     bit             keep_compare;  // compare value chosen by the test
+    bit             take_victim;  // line of the way the next victim choice takes
   } op_t;
 
   typedef struct {
@@ -118,6 +119,7 @@ module tb_tracker;
   bit defer_release_state = 1'b0;
   bit traffic_on = 1'b0;
   bit merge_enable_q = 1'b1;
+  bit rotate_fixed = 1'b0;  // victim choice starts at way 0
 
   // SCOREBOARD STATE
   longint cycle = 0;
@@ -172,6 +174,8 @@ module tb_tracker;
   // INGRESS STAND-IN
   bit presenting = 1'b0;
   op_t presented;
+  bit staged = 1'b0;  // op taken by the tracker and not yet linked
+  op_t staged_op;
   op_t script[$];
   bit have_last = 1'b0;
   op_t last_op;
@@ -190,6 +194,9 @@ module tb_tracker;
   int recalls_done = 0;
   int refills_done = 0;
   int held_pairs = 0;  // cycles with a held report on both fill lanes
+  int same_line_pairs = 0;  // links on one line in consecutive cycles
+  int allocations_over_valid = 0;
+  longint link_cycles[$];
   int max_group = 0;
 
   // DIRECTED OBSERVATIONS
@@ -352,6 +359,7 @@ module tb_tracker;
     op.operand = '0;
     op.compare = '0;
     op.keep_compare = 1'b0;
+    op.take_victim = 1'b0;
     op.func = ZAM_FN_ADD;
     return op;
   endfunction
@@ -504,7 +512,9 @@ module tb_tracker;
     split_waits.delete();
     free_queue.delete();
     presenting = 1'b0;
+    staged = 1'b0;
     have_last = 1'b0;
+    last_link_valid = 1'b0;
     appends = 0;
     passes = 0;
     merged_members = 0;
@@ -563,6 +573,16 @@ module tb_tracker;
     int pick;
     pick = $urandom_range(0, pool.size() - 1);
     op = finish_op(op);
+    // With a fixed rotation the stand-in takes the first idle valid way.
+    if (op.take_victim) begin
+      for (int way = ZAM_WAYS - 1; way >= 0; way--) begin
+        zam_slot_t candidate;
+        candidate = {zam_set_of(op.line), ZAM_WAY_W'(way)};
+        if (dir_state_q[candidate] == ZAM_SLOT_VALID && !victim.slot_busy[candidate]) begin
+          op.line = dir_line_q[candidate];
+        end
+      end
+    end
     op.entry = pool[pick];
     pool.delete(pick);
     presented = op;
@@ -636,13 +656,13 @@ module tb_tracker;
     if (trace_slot >= 0) begin
       if (pass_now && pass_slot == trace_slot)
         $display("%0d: pass head %0d n %0d", cycle, pass.pass.head, pass_count);
-      if (chain.valid && chain.ready && u_tracker.append_slot == trace_slot)
+      if (merge.append_valid && u_tracker.link_slot == trace_slot)
         $display(
             "%0d: append entry %0d merge %0d line %h",
             cycle,
-            chain.req.entry,
+            merge.append_req.entry,
             merge.merge,
-            chain.req.line_addr
+            merge.append_req.line_addr
         );
       if (residency.release_valid && residency.release_slot == trace_slot)
         $display("%0d: release refill %0d", cycle, residency.release_refill);
@@ -653,7 +673,7 @@ module tb_tracker;
           $display("%0d: held on lane %0d", cycle, lane);
       end
       if (dir.alloc_valid && dir.alloc_slot == trace_slot)
-        $display("%0d: alloc line %h", cycle, chain.req.line_addr);
+        $display("%0d: alloc line %h", cycle, dir.alloc_line_addr);
       if (!rst_n) $display("%0d: reset", cycle);
     end
 
@@ -711,7 +731,7 @@ module tb_tracker;
     line_buffer_step();
 
     deny_q   <= $urandom_range(0, 99) < p_deny;
-    rotate_q <= 3'($urandom_range(0, 7));
+    rotate_q <= rotate_fixed ? 3'd0 : 3'($urandom_range(0, 7));
     busy_prev   = merge.group_busy;
     block_prev  = recall_block_q;
     state_prev  = dir_state_q;
@@ -864,31 +884,55 @@ module tb_tracker;
   endtask
 
   // APPEND CHECK
+  // The tracker looks the line up one cycle before it links, so its view of
+  // the op is checked against this directory in the link cycle. A hit whose
+  // slot is released without refill in this cycle may already be gone here.
+  bit last_link_valid = 1'b0;
+  zam_line_addr_t last_link_line;
+  zam_slot_t last_link_slot;
+
   task automatic check_append();
     zam_slot_t slot;
+    zam_slot_t view_slot;
     bit hit;
+    bit view_hit;
     bit clash;
-    bit expect_ready;
+    bit expect_link;
     bit handshake;
+    bit link_now;
     bit hold;
     handshake = chain.valid && chain.ready;
+    link_now = merge.append_valid;
     hold = 1'b0;
-    if (chain.valid) begin
-      hit = lookup(chain.req.line_addr, slot);
-      clash = residency.release_valid && !residency.release_refill &&
-          (residency.release_slot == slot);
-      expect_ready = hit ? !clash : victim.grant;
-      expect_true(chain.ready == expect_ready, $sformatf(
-                  "chain ready %0d, expected %0d (hit %0d)", chain.ready, expect_ready, hit));
-      hold = !hit && !victim.grant;
-      expect_true(victim.req_valid == !hit, "victim request without a miss");
+    hit = 1'b0;
+    slot = '0;
+    expect_true(chain.ready == (!staged || link_now), "chain ready while the append stage holds");
+    if (staged) begin
+      hit = lookup(staged_op.line, slot);
+      view_hit = u_tracker.second_hit_q;
+      view_slot = u_tracker.second_slot_q;
+      clash = view_hit && residency.release_valid && !residency.release_refill &&
+          (residency.release_slot == view_slot);
+      if (view_hit && !clash) begin
+        expect_true(hit && (slot == view_slot), $sformatf(
+                    "append stage sees a hit on slot %0d, directory hit %0d on slot %0d",
+                    view_slot, hit, slot));
+      end else if (!view_hit) begin
+        expect_true(!hit, "append stage sees a miss on a resident line");
+      end
+      expect_link = view_hit ? !clash : victim.grant;
+      expect_true(link_now == expect_link, $sformatf(
+                  "link %0d, expected %0d (hit %0d, clash %0d)", link_now, expect_link, view_hit,
+                  clash));
+      hold = !view_hit && !victim.grant;
+      expect_true(victim.req_valid == !view_hit, "victim request without a miss");
     end else begin
-      expect_true(!victim.req_valid && !dir.alloc_valid, "victim request without an op");
+      expect_true(!victim.req_valid && !dir.alloc_valid && !link_now, "append without an op");
     end
     if (hold) hold_cycles++;
     expect_true(perf_set_full_hold == hold, "set-full hold event mismatch");
     perf_hold_count += int'(perf_set_full_hold);
-    expect_true(perf_ops == handshake, "op event mismatch");
+    expect_true(perf_ops == link_now, "op event mismatch");
     perf_ops_count += int'(perf_ops);
     perf_merged_count += int'(perf_merged);
 
@@ -901,31 +945,63 @@ module tb_tracker;
     if (dir.alloc_valid) begin
       zam_slot_t target;
       target = dir.alloc_slot;
-      expect_true(handshake && victim.grant && (target == victim.slot),
+      expect_true(link_now && victim.grant && (target == victim.slot),
                   "allocation without a grant");
+      expect_true(dir.alloc_line_addr == staged_op.line, "allocation of another line");
+      expect_true(
+          dir_state_q[target] == ZAM_SLOT_INVALID || dir_state_q[target] == ZAM_SLOT_VALID,
+          "allocation of a way with a fill or a recall");
       if (dir_state_q[target] == ZAM_SLOT_VALID) begin
         expect_true(
             line_queue[line_index[dir_line_q[target]]].size() == 0 &&
                     model_inflight[target] == 0 && !model_owed[target],
             "victim way still has work");
+        allocations_over_valid++;
       end
       dir_state_q[target] <= ZAM_SLOT_NEED_FILL;
-      dir_line_q[target]  <= chain.req.line_addr;
+      dir_line_q[target]  <= dir.alloc_line_addr;
       fill_phase[target] = 1;
       fill_timer[target] = $urandom_range(fill_min, fill_max);
     end
+
+    // the op joins the chain of the slot that holds its line
+    if (link_now) begin
+      op_t op;
+      zam_slot_t target;
+      op = staged_op;
+      target = u_tracker.link_slot;
+      if (dir.alloc_valid) begin
+        expect_true(target == dir.alloc_slot, "miss linked away from its new way");
+      end else begin
+        expect_true(hit && (target == slot), $sformatf(
+                    "op on line %h linked to slot %0d, line is in slot %0d (hit %0d)", op.line,
+                    target, slot, hit));
+      end
+      if (last_link_valid && (last_link_line == op.line)) begin
+        expect_true(target == last_link_slot, "two ops on one line in two slots");
+        same_line_pairs++;
+      end
+      op.merge_enable = ctrl.merge_enable;
+      ops[op.entry] = op;
+      line_queue[line_index[op.line]].push_back(op.entry);
+      staged = 1'b0;
+      appends++;
+      link_cycles.push_back(cycle);
+    end
+    last_link_valid = link_now;
+    last_link_line  = staged_op.line;
+    last_link_slot  = u_tracker.link_slot;
 
     if (handshake) begin
       op_t op;
       op = presented;
       op.seq = seq_next;
-      op.merge_enable = ctrl.merge_enable;
       seq_next++;
       ops[op.entry]  = op;
       live[op.entry] = 1'b1;
-      line_queue[line_index[op.line]].push_back(op.entry);
+      staged_op = op;
+      staged = 1'b1;
       presenting = 1'b0;
-      appends++;
       last_op   = op;
       have_last = 1'b1;
     end
@@ -1147,7 +1223,7 @@ module tb_tracker;
   endfunction
 
   function automatic bit quiet();
-    if (presenting || script.size() > 0 || pool.size() != ZAM_ENTRIES) return 1'b0;
+    if (presenting || staged || script.size() > 0 || pool.size() != ZAM_ENTRIES) return 1'b0;
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
       if (recall_phase[slot] != 0 || expect_refill[slot]) return 1'b0;
     end
@@ -1457,7 +1533,7 @@ module tb_tracker;
         return ACT_WAIT;
       end
       1: begin
-        expect_true(presenting && presented.line == lines[8], "ninth line not waiting");
+        expect_true(staged && staged_op.line == lines[8], "ninth line not waiting");
         expect_true(hold_cycles >= 45, $sformatf("only %0d hold cycles", hold_cycles));
         hold_before = hold_cycles;
         return ACT_DRAIN;
@@ -1615,6 +1691,82 @@ module tb_tracker;
     endcase
   endfunction
 
+  // APPEND STAGE CORNERS
+  // Pairs on one new line, misses that may take the way of the next op's
+  // line, a burst of misses on one empty set, then recalls racing the stage.
+  function automatic action_e plan_append(int step, output int arg);
+    zam_line_addr_t line;
+    arg = 0;
+    case (step)
+      0: begin
+        set_lines(8, 1);
+        fill_min = 2;
+        fill_max = 4;
+        warm_lines();
+        return ACT_DRAIN;
+      end
+      1: begin
+        rotate_fixed = 1'b1;
+        for (int round = 0; round < 30; round++) begin
+          op_t stale;
+          line = new_line(0);
+          script.push_back(shape_op(line, ZAM_CL_ADD, ZAM_SIZE_8, 0, 0));
+          script.push_back(shape_op(line, ZAM_CL_SWAP, ZAM_SIZE_8, 1, 0));
+          script.push_back(shape_op(new_line(0), ZAM_CL_ADD, ZAM_SIZE_8, 2, 0));
+          stale = shape_op(lines[0], ZAM_CL_ADD, ZAM_SIZE_8, 3, 0);
+          stale.take_victim = 1'b1;
+          script.push_back(stale);
+        end
+        return ACT_DRAIN;
+      end
+      2: begin
+        rotate_fixed = 1'b0;
+        link_cycles.delete();
+        for (int way = 0; way < ZAM_WAYS; way++) begin
+          script.push_back(shape_op(new_line(5), ZAM_CL_ADD, ZAM_SIZE_8, 0, 0));
+        end
+        return ACT_DRAIN;
+      end
+      3: begin
+        expect_true(link_cycles.size() == ZAM_WAYS, $sformatf(
+                    "%0d links in the burst", link_cycles.size()));
+        for (int k = 1; k < link_cycles.size(); k++) begin
+          expect_true(link_cycles[k] == link_cycles[k-1] + 1, "burst of misses not back to back");
+        end
+        set_lines(6, 1);
+        warm_lines();
+        return ACT_DRAIN;
+      end
+      4: begin
+        p_recall = 300;
+        p_same = 30;
+        p_req = 100;
+        defer_release_state = 1'b1;
+        traffic_on = 1'b1;
+        arg = 6000;
+        return ACT_WAIT;
+      end
+      5: return ACT_DRAIN;
+      6: begin
+        defer_release_state = 1'b0;
+        traffic_on = 1'b1;
+        arg = 3000;
+        return ACT_WAIT;
+      end
+      7: return ACT_DRAIN;
+      default: begin
+        $display("append: %0d bypasses, %0d stale hits on a new victim, %0d released hits",
+                 cover_bypass, cover_taken, cover_released);
+        $display("append: %0d clashes in A2, %0d same-line pairs, %0d victims over lines",
+                 cover_clash, same_line_pairs, allocations_over_valid);
+        expect_true(cover_bypass >= 30 && same_line_pairs >= 30, "too few same-line pairs");
+        expect_true(cover_taken > 0, "no hit on a way taken in the same cycle");
+        expect_true(cover_released > 0 && cover_clash > 0, "no release meeting the append stage");
+        return ACT_DONE;
+      end
+    endcase
+  endfunction
+
   // RANDOM MIX WITH EVERY DISTURBANCE
   // Three rounds of six traffic parts, with a reset in the middle of traffic
   // between rounds.
@@ -1660,6 +1812,7 @@ module tb_tracker;
       "hot_on": return plan_hot(1'b1, step, arg);
       "backlog": return plan_backlog(step, arg);
       "scattered": return plan_scattered(step, arg);
+      "append": return plan_append(step, arg);
       default: return plan_random(step, arg);
     endcase
   endfunction
@@ -1669,6 +1822,9 @@ module tb_tracker;
   // COVERAGE OF INTERNAL CORNERS
   // Counted from unit internals for the log only, never used as expected values.
   int cover_clash = 0;
+  int cover_released = 0;
+  int cover_taken = 0;
+  int cover_bypass = 0;
   int cover_reclaim = 0;
   int cover_closing = 0;
   int cover_pop_push = 0;
@@ -1678,13 +1834,17 @@ module tb_tracker;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cover_clash += int'(chain.valid && !chain.ready && dir.lookup_hit);
+      cover_clash += int'(u_tracker.release_clash);
+      cover_released += int'(chain.valid && chain.ready && dir.lookup_hit &&
+                             u_tracker.lookup_released);
+      cover_taken += int'(chain.valid && chain.ready && dir.lookup_hit && u_tracker.lookup_taken);
+      cover_bypass += int'(chain.valid && chain.ready && u_tracker.lookup_bypass);
       cover_reclaim += int'(u_combiner.u_merge.open_new && !u_combiner.u_merge.hit_found &&
                             !u_combiner.u_merge.free_found);
       cover_closing += int'(merge.append_valid &&
                             ((u_combiner.u_merge.slot_hit & u_combiner.u_merge.closing) != '0));
       cover_pop_push += int'(u_tracker.issue_valid && merge.append_valid && !merge.merge &&
-                             (u_tracker.append_slot == u_tracker.issue_slot));
+                             (u_tracker.link_slot == u_tracker.issue_slot));
       cover_refill_read += int'(u_tracker.refill_read);
       cover_forward += int'(u_combiner.u_merge.fold_valid_q && u_combiner.u_merge.fold_forward_q);
       cover_full += int'(merge.merge && (merge.merge_index == 2'd3));
