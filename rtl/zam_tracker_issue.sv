@@ -68,8 +68,7 @@ module zam_tracker_issue
 
   // A slot that owes its first pass wins, so a recall cannot starve it.
   assign ready_owed = ready & owed_q;
-  assign allow = rst_ni && !bubble_i && !hold_i;
-  assign request = !allow ? '0 : ((|ready_owed) ? ready_owed : ready);
+  assign request = (|ready_owed) ? ready_owed : ready;
 
   // TWO-LEVEL ROUND ROBIN
   logic [GROUPS-1:0][GROUP_SLOTS-1:0] member_grant;
@@ -87,7 +86,7 @@ module zam_tracker_issue
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (request[group*GROUP_SLOTS+:GROUP_SLOTS]),
-        .advance_i    (group_grant[group]),
+        .advance_i    (issue_valid_o && group_grant[group]),
         .grant_o      (member_grant[group]),
         .grant_index_o(member_index[group])
     );
@@ -107,7 +106,10 @@ module zam_tracker_issue
       .grant_index_o(group_index)
   );
 
-  assign issue_valid_o = |group_request;
+  // Reset, bubble and refill read gate the issue after the pick, because the
+  // reset port arrives late in the cycle.
+  assign allow = rst_ni && !bubble_i && !hold_i;
+  assign issue_valid_o = allow && (|group_request);
   assign issue_slot_o  = {group_index, member_index[group_index]};
 
   // LAST LINK
