@@ -41,6 +41,7 @@ module zam_combiner
       .close_valid_i        (merge.close_valid),
       .close_slot_i         (merge.close_slot),
       .close_last_i         (merge.close_last),
+      .close_append_i       (merge.close_append),
       .group_busy_o         (merge.group_busy),
       .group_write_o        (group_write),
       .group_write_entry_o  (group_write_entry),

@@ -22,6 +22,7 @@ module zam_combiner_merge
     input  logic                         close_valid_i,
     input  zam_slot_t                    close_slot_i,
     input  logic                         close_last_i,
+    input  logic                         close_append_i,
     output logic       [ZAM_ENTRIES-1:0] group_busy_o,
 
     // GROUP AND MEMBER WRITES
@@ -136,7 +137,7 @@ module zam_combiner_merge
         (open_size_q[index] == append_req_i.size) &&
         (open_class_q[index] == append_req_i.op_class) &&
         ((append_req_i.op_class != ZAM_CL_CMP) || (open_compare_q[index] == compare));
-    assign can_merge[index] = slot_hit[index] && !closing[index] && fields_match[index];
+    assign can_merge[index] = slot_hit[index] && !close_append_i && fields_match[index];
   end
 
   zam_find_first #(

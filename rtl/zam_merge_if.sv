@@ -15,6 +15,7 @@ interface zam_merge_if
   logic                      close_valid;
   zam_slot_t                 close_slot;
   logic                      close_last;   // the issued group is the tail of its slot
+  logic                      close_append;  // the issue closes the group the append would join
   /* verilator lint_off UNUSEDSIGNAL */
   // The issued group number and the busy vector are read by checkers only.
   zam_entry_t                close_group;
@@ -39,6 +40,7 @@ interface zam_merge_if
       output close_valid,
       output close_slot,
       output close_last,
+      output close_append,
       output close_group,
       input group_busy,
       output read_valid,
@@ -57,6 +59,7 @@ interface zam_merge_if
       input close_valid,
       input close_slot,
       input close_last,
+      input close_append,
       input close_group,
       output group_busy,
       input read_valid,

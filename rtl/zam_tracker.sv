@@ -99,6 +99,7 @@ module zam_tracker
   zam_chain_req_t               second_req_q;
   logic                         second_hit_q;
   zam_slot_t                    second_slot_q;
+  logic         [ZAM_SLOTS-1:0] second_slot_onehot_q;
   logic                         release_clash;
   logic                         link;
   logic                         advance;
@@ -135,6 +136,9 @@ module zam_tracker
       second_req_q  <= chain.req;
       second_hit_q  <= first_hit;
       second_slot_q <= first_slot;
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        second_slot_onehot_q[slot] <= first_slot == ZAM_SLOT_W'(slot);
+      end
     end else if (release_clash) begin
       second_hit_q <= 1'b0;
     end
@@ -209,6 +213,9 @@ module zam_tracker
   assign merge.close_valid = issue_valid;
   assign merge.close_slot = issue_slot;
   assign merge.close_last = |(issue_grant & chain_single);
+
+  // A decoded copy of the A2 slot keeps the merge decision off the encoded issue slot.
+  assign merge.close_append = issue_valid && |(issue_grant & chain_single & second_slot_onehot_q);
   assign merge.close_group = look_group;
   assign merge.read_valid = issue_valid;
   assign merge.read_group = look_group;

@@ -16,6 +16,7 @@ module zam_combiner_chk
     input logic                          close_valid_i,
     input zam_slot_t                     close_slot_i,
     input logic                          close_last_i,
+    input logic                          close_append_i,
     input zam_entry_t                    close_group_i,
     input logic       [ ZAM_ENTRIES-1:0] group_busy_i,
     input logic                          read_valid_i,
@@ -86,6 +87,17 @@ module zam_combiner_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       append_valid_i && append_first_i |-> slot_open == '0);
 
+  // The decoded close of the appending slot agrees with the close by slot.
+  logic [ZAM_OPEN_GROUPS-1:0] closing;
+
+  for (genvar index = 0; index < ZAM_OPEN_GROUPS; index++) begin : g_closing
+    assign closing[index] = close_valid_i && close_last_i && (open_slot_i[index] == close_slot_i);
+  end
+
+  a_close_append :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      append_valid_i && (slot_open != '0) |-> close_append_i == ((slot_open & closing) != '0));
+
   a_merge_not_closing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_i && close_valid_i |-> merge_group_i != close_group_i);
@@ -146,6 +158,7 @@ bind zam_combiner zam_combiner_chk u_zam_combiner_chk (
     .close_valid_i (merge.close_valid),
     .close_slot_i  (merge.close_slot),
     .close_last_i  (merge.close_last),
+    .close_append_i(merge.close_append),
     .close_group_i (merge.close_group),
     .group_busy_i  (merge.group_busy),
     .read_valid_i  (merge.read_valid),
