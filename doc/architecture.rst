@@ -136,7 +136,9 @@ Whether a link joins the tail group or opens a new one is decided in the same cy
 
 The arbiter splits the 128 slots into eight groups of 16. Each group has its own round-robin pointer, and a round-robin pointer over the eight groups picks among groups with a request. Both levels work in the same cycle on the OR of each group's requests. A group pointer moves only when its group wins, so a slot that keeps requesting is served within 128 issues while no first pass is owed. The first-pass-owed filter is applied to the whole request vector before both levels.
 
-The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. Ready flops and the record of the last link are reset to zero.
+The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. The merge decision needs only to know whether the slot of the op in A2 closes its group in this cycle. The tracker keeps the A2 slot decoded in flops and ANDs it with the issue grant, so the merge does not wait for the encoded slot number.
+
+Reset, a bubble request and a refill read gate the issue after the pick, to keep the reset port off the arbiter. Ready flops and the record of the last link are reset to zero.
 
 Read-modify-write pipeline
 --------------------------
