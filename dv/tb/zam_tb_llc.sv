@@ -80,6 +80,7 @@ class zam_tb_llc;
   longint rus_accepted;
   longint fills_given;
   longint wbs_seen;
+  int wb_count[bit [41:0]];  // write-backs per line
   longint saturated_cycles;
   longint reuse_sum;
   longint reuse_count;
@@ -123,6 +124,7 @@ class zam_tb_llc;
     rus_accepted = 0;
     fills_given = 0;
     wbs_seen = 0;
+    wb_count.delete();
     saturated_cycles = 0;
     reuse_sum = 0;
     reuse_count = 0;
@@ -382,6 +384,7 @@ class zam_tb_llc;
     zam_tb_log::note(cycle, $sformatf("write-back line 0x%011x tag %0d poison %b", line, tag, poison
                      ));
     wbs_seen++;
+    wb_count[line] = wb_count.exists(line) ? wb_count[line] + 1 : 1;
     if (wb_tag_busy[tag])
       zam_tb_log::error(
           cycle, $sformatf(
@@ -431,6 +434,10 @@ class zam_tb_llc;
 
   function bit busy();
     return outstanding > 0 || acks.size() > 0 || lwa_valid || wb_half != 2'b00;
+  endfunction
+
+  function int writebacks(bit [41:0] line);
+    return wb_count.exists(line) ? wb_count[line] : 0;
   endfunction
 
   function zam_tb_lines_t held_lines();

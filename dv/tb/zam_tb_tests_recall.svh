@@ -177,27 +177,45 @@ endtask
 // L's way. Seven ways wait on held fills and L has a short queue, so the
 // miss waits for L's last pass. The recall follows the miss's acceptance at
 // a growing distance, and the new line's ReadUnique stands for the victim
-// choice.
+// choice. An armed watch on L sees only failing compares after it, so the
+// recall is the first thing to wake it. Victim choice must pass over a way
+// with an accepted recall, so the wake says RECALL and L leaves once.
 task test_recall_meets_victim_choice();
   int close_calls = 0;
+  int extra_writebacks = 0;
+  int wrong_wakes = 0;
+  string first_wrong = "";
   for (int round = 0; round < 20; round++) begin
     int set = round % 12;
     bit [41:0] resident = line_in(set, 1800 + round);
     bit [41:0] fresh = line_in(set, 1830 + round);
     bit [41:0] filling[7];
+    bit [63:0] value;
+    zam_tb_done_t armed;
+    bit [1:0] reason;
+    longint wake_cycle;
+    int wakes;
     longint mark;
     longint read_at = -1;
     longint accepted;
+    int writebacks;
     bit held;
     void'(send(random_op(resident, 0)));
     settle();
+    read_word(addr_of(resident, 56), value);
+    wait_done(wait_op(addr_of(resident, 56), 3, 128'(value)), armed);
+    expect_true(armed.status == ZAM_ST_OK, $sformatf("round %0d: WAIT not armed", round));
+    writebacks = env.llc.writebacks(resident);
     for (int k = 0; k < 7; k++) begin
       filling[k] = line_in(set, 1860 + 8 * round + k);
       env.llc.hold_fill[filling[k]] = 1'b1;
       void'(send(random_op(filling[k], 0)));
     end
     step(40);
-    for (int i = 0; i < 3; i++) void'(send(random_op(resident, 0)));
+    for (int i = 0; i < 3; i++)
+    void'(send(
+        make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_8, addr_of(resident, 56), pick_value(3), 128'(~value))
+    ));
     mark = accept_mark();
     void'(send(random_op(fresh, 0)));
     while (env.home.accepted < mark) step_watching(fresh, read_at);
@@ -207,6 +225,11 @@ task test_recall_meets_victim_choice();
     void'(send(random_op(fresh, 0)));
     for (int i = 0; i < 50; i++) step_watching(fresh, read_at);
     foreach (filling[k]) env.llc.release_fill(env.cycle, filling[k]);
+    for (int i = 0; env.recall.open.exists(resident); i++) begin
+      step();
+      if (i > 4000) fail($sformatf("round %0d: recall never answered", round));
+    end
+    writebacks = env.llc.writebacks(resident) - writebacks;
     settle();
     if (read_at >= 0 && read_at - accepted <= 2 && accepted - read_at <= 2) close_calls++;
     expect_recall_answers(longint'(round) + 1, 0, $sformatf(
@@ -215,11 +238,24 @@ task test_recall_meets_victim_choice();
                           accepted,
                           read_at
                           ));
+    if (writebacks != 1) extra_writebacks++;
+    wakes = count_wakes(armed, reason, wake_cycle);
+    if (wakes != 1 || reason != ZAM_WAKE_RECALL) begin
+      if (wrong_wakes == 0)
+        first_wrong = $sformatf(
+            "first in round %0d: %0d wakes, last reason %0d", round, wakes, reason);
+      wrong_wakes++;
+    end
   end
   expect_true(close_calls > 0,
               "case not covered: no recall within two cycles of the victim choice");
-  finish(1'b1, $sformatf("20 recalls, %0d within two cycles of the victim choice", close_calls),
-         "");
+  finish(extra_writebacks == 0 && wrong_wakes == 0, $sformatf(
+         "20 recalls, %0d within two cycles of the victim choice", close_calls), $sformatf(
+         "%0d of 20 recalled lines not written back exactly once, %0d of 20 watchers not woken exactly once with RECALL (%s)",
+         extra_writebacks,
+         wrong_wakes,
+         first_wrong
+         ));
 endtask
 
 // APPEND IN THE RECALL READOUT CYCLE
