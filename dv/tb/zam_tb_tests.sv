@@ -416,11 +416,16 @@ class zam_tb_tests;
   `include "zam_tb_tests_review.svh"
   `include "zam_tb_tests_later.svh"
   `include "zam_tb_tests_recall.svh"
+  `include "zam_tb_tests_use.svh"
 
   task run_test(string name);
     int value;
     if ($value$plusargs("noise=%d", value)) noise = value != 0;
     step(12);
+    if (name.len() > 18 && name.substr(0, 17) == "random_everything_") begin
+      test_random_everything();
+      return;
+    end
     case (name)
       "directed_int": test_directed_int();
       "directed_swap": test_directed_swap();
@@ -468,6 +473,16 @@ class zam_tb_tests;
       "append_in_recall_readout_cycle": test_append_in_recall_readout_cycle();
       "recall_new_slot_waits_response": test_recall_new_slot_waits_response();
       "recall_during_fill_staging": test_recall_during_fill_staging();
+      "recall_forced_staging": test_recall_forced_staging();
+      "recall_livelock": test_recall_livelock();
+      "recall_mid_combine": test_recall_mid_combine();
+      "ecc_double_full_chain": test_ecc_double_full_chain();
+      "ecc_two_in_one_cycle": test_ecc_two_in_one_cycle();
+      "ecc_double_victim_readout": test_ecc_double_victim_readout();
+      "ecc_double_recall_readout": test_ecc_double_recall_readout();
+      "barrier_4096": test_barrier_4096();
+      "compare128_fail_in_merged_chain": test_compare128_fail_in_merged_chain();
+      "bf16_nan_subnormal": test_bf16_nan_subnormal();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
