@@ -9,7 +9,7 @@ MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
 UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv/run_tests.sh
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test mutants model synth clean
+.PHONY: all ci lint elab test mutants model synth soak clean
 
 all: ci
 
@@ -52,6 +52,38 @@ model:
 # SYNTHESIS AND TIMING, OUTSIDE CI
 synth:
 	bash syn/synth.sh $(BUILD)/synth
+
+# RANDOM SOAK, OUTSIDE CI
+# The CI list runs random_everything on four seeds with 30 rounds each. This
+# target builds the testbench once and runs it on more seeds for longer, for
+# example make soak SEEDS="11 12 13" ROUNDS=500.
+SEEDS  ?= 1 2 3 4 5 6 7 8
+ROUNDS ?= 200
+
+soak:
+	@mkdir -p $(BUILD)/soak/logs
+	verilator --binary --timing --assert --x-initial unique --x-assign unique --timescale 1ns/1ps \
+	  -j 3 --top-module tb_top -Mdir $(BUILD)/soak/obj -Idv/tb -CFLAGS "-I$(CURDIR)/dv/model -O1" \
+	  -f rtl/zam.f -f dv/models/models.f -f rtl/zam_chk.f -f dv/tb/tb.f \
+	  dv/model/zam_ref.c dv/model/zam_ref_dpi.c >$(BUILD)/soak/build.log 2>&1 || \
+	  { tail -n 30 $(BUILD)/soak/build.log; exit 1; }
+	@failed=0; \
+	for seed in $(SEEDS); do \
+	  name=random_everything_$$seed; \
+	  log=$(BUILD)/soak/logs/$$name.log; \
+	  $(BUILD)/soak/obj/Vtb_top +test=$$name +seed=$$seed +rounds=$(ROUNDS) \
+	    +budget=$$(( $(ROUNDS) * 40000 )) +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+	  rc=$$?; \
+	  result=$$(grep -E "^(PASS|FAIL) $$name( |$$)" $$log | tail -n 1); \
+	  if [ $$rc -eq 0 ] && [ "$${result%% *}" = PASS ]; then \
+	    echo "$$result"; \
+	  else \
+	    echo "FAIL $$name exit $$rc, see $$log"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "soak: $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)
