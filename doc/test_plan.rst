@@ -1,0 +1,373 @@
+=========
+Test plan
+=========
+
+The block is verified at two levels. Each hard unit has its own self-checking testbench against a behavioural model, and the whole block runs in one top-level testbench through its ports only. Both run in ``make test`` on fixed seeds, from random initial state and with assertions on.
+
+Top-level testbench
+===================
+
+The top-level testbench drives ``zam_top`` through bus-functional models of the home node, the LLC slice, the recall agent, the event sink and the APB host. A scoreboard passes every accepted request, fill, write-back, recall, response and event to the C reference model over DPI. The model executes each line's queue serially in acceptance order and keeps one hypothesis per outcome that the specification leaves free (where a recall splits a queue, forwarding of an injected error, a barrier arrival racing its release), so every test below checks every response, write-back and event without timing knowledge. The models also check the channel rules (valid held with a stable payload, tag reuse, no ReadUnique for a line under recall or with an unacknowledged write-back), and a watchdog fails a test that stops making progress.
+
+At the end of each test every line still held is evicted or read back, so its final image is compared with serial execution as well. A test prints its measured figure in its PASS line and fails when a figure misses its target.
+
+We label the coverage with the use cases and corners of the requirements:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Label
+     - Use case or corner
+   * - U1
+     - hot counter
+   * - U2
+     - scattered atomics on resident lines
+   * - U3
+     - miss streams
+   * - U4
+     - ownership (recall of a line with a full chain, mid-combine, no livelock)
+   * - U5
+     - barriers and waiting
+   * - U6
+     - errors (poison, double-bit ECC, illegal requests)
+   * - C1
+     - 128-bit compare that fails inside a merged chain
+   * - C2
+     - victim line with watchers
+   * - C3
+     - BF16 FADD giving a NaN or a subnormal
+   * - C4
+     - barrier generation wrap
+   * - C5
+     - recall racing a fill of the same line
+
+Directed and throughput tests
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 30 14
+
+   * - Test
+     - Exercises
+     - Checks beyond the model
+     - Covers
+   * - ``directed_int``
+     - every integer function at every size and byte lane, as AtomicLoad and AtomicStore
+     - status OK, zero data for AtomicStore
+     - U2
+   * - ``directed_swap``
+     - AtomicSwap at every size and lane
+     - status OK
+     - U2
+   * - ``directed_compare``
+     - AtomicCompare at 1 to 16 bytes, failing then succeeding then failing per lane
+     - return values against the value the test knows
+     - U2
+   * - ``directed_fp``
+     - FADD, FMIN and FMAX on special operand pairs in all four formats
+     - status OK
+     - U2, C3
+   * - ``directed_illegal``
+     - reserved opcodes and functions, bad sizes, formats and alignment
+     - ILLEGAL with zero data, ``CNT_ILLEGAL``, ``IRQ_STATUS.ILLEGAL``
+     - U6
+   * - ``bf16_nan_subnormal``
+     - BF16 FADD giving the canonical NaN (opposite infinities, NaN operands with payloads) and subnormal results, as AtomicLoad and AtomicStore
+     - every sum against a value worked out by hand
+     - C3
+   * - ``compare128_fail_in_merged_chain``
+     - 16-byte compares held behind an FP op so they merge, one failing after one to three successes and followed by succeeding compares, the changed value differing in one 64-bit half
+     - every return value against serial execution computed in the test, ``PERF_MERGED`` moves
+     - C1
+   * - ``merged_compare``
+     - merged 16-byte compares with equal compare values, first member failing every other round
+     - first member's return value, ``PERF_MERGED`` moves
+     - C1
+   * - ``hot_counter``
+     - 64 requesters, 20,000 AtomicLoad ADD on one resident word
+     - 0.95 responses per cycle
+     - U1
+   * - ``scattered_mix``
+     - random mix of every opcode on 64 resident lines, with WAITs and barrier arrivals
+     - 0.95 accepted requests per cycle
+     - U2
+   * - ``miss_stream``
+     - 4,000 ops on distinct lines, 40-cycle fills and 20-cycle acknowledges
+     - 0.75 accepted requests per cycle, set-full hold cycles reported
+     - U3
+   * - ``hot_line_mix``
+     - back-to-back ops of every kind and size on three words of two lines
+     - model only
+     - U1
+   * - ``fp_hot_word``
+     - streams of FP ops on one word in each format
+     - model only (bit-exact results)
+     - U1, C3
+   * - ``merged_group_backpressure``
+     - merged groups of every class with response ready dropping after each response
+     - ``PERF_MERGED`` moves
+     - U1
+   * - ``backpressure``
+     - 20,000 random ops with random ready on every channel, random recalls and external writes
+     - model only
+     - U2, U3, U4
+   * - ``random_everything_1`` to ``_4``
+     - 30 rounds of random traffic with every feature at once: resident, crowded and missing lines, hot words that merge, every opcode and size, WAITs, barriers, random recalls and external writes, random backpressure on every output, poisoned lines, ECC injection while idle, resets in mid-traffic
+     - model only
+     - all
+
+Line, victim and recall tests
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 30 14
+
+   * - Test
+     - Exercises
+     - Checks beyond the model
+     - Covers
+   * - ``victim_after_last_pass``
+     - a miss that can only take the way whose last pass is in flight
+     - the resident line is evicted
+     - U3
+   * - ``fill_before_readout``
+     - fills returned within two cycles while hits keep the bank ports busy
+     - model only
+     - U3
+   * - ``victim_with_watchers``
+     - eviction of a line with an armed watch
+     - exactly one wake, reason EVICT
+     - C2
+   * - ``recall_after_last_beat``
+     - recall in the cycle after the last fill beat with a queue waiting, external writes before the reacquire
+     - every recall answered written back
+     - U4, C5
+   * - ``recall_racing_fill``
+     - every fill of a line recalled at once while 48 ops wait
+     - 12 acquisitions
+     - U4, C5
+   * - ``recall_livelock``
+     - 64 requesters on one word, the line recalled after each of 32 reacquires
+     - every recall answered written back, at least one op per acquisition (model), every op completes
+     - U4, C5
+   * - ``recall_response_stalled``
+     - recall response held on ``rcs_ready`` while ops keep coming
+     - no ReadUnique before the response handshake
+     - U4
+   * - ``recall_latency``
+     - recall of a line with a full queue while 40 other lines issue and misses fill the write lanes
+     - write-back within 48 cycles of the recall
+     - U4
+   * - ``recall_forced_staging``
+     - recall in the cycle after the last beat with fill staging full and both write lanes busy with victims
+     - write-back within 48 cycles of the recall
+     - U4
+   * - ``recall_mid_combine``
+     - 96 bursts of same-word adds with the recall at a varied offset, so it meets an open tail group or a fold in flight
+     - the word ends as the fill value plus every operand once, ops finish after reacquire
+     - U4
+   * - ``recall_crossing_writeback``
+     - recalls of a set's lines around a victim choice and its write-back
+     - model only
+     - U4
+   * - ``recall_lrq_stalled``
+     - recall while the line's new ReadUnique waits on a stalled ``lrq``
+     - answered not present
+     - U4
+   * - ``recall_of_chosen_victim``
+     - recall between victim choice and readout
+     - every recall answered written back, case reached
+     - U4
+   * - ``recall_meets_ack``
+     - recall accepted in the cycle of the write-back acknowledge, also with the recall entries full
+     - written back when accepted no later than the acknowledge, else not present
+     - U4
+   * - ``recall_meets_victim_choice``
+     - recall in the cycle a miss chooses the line's way, with an armed watch on the line
+     - the line is written back exactly once, the watcher gets exactly one wake with reason RECALL
+     - U4, C2
+   * - ``append_in_recall_readout_cycle``
+     - an op reaching the append stage as the recall readout frees the way
+     - model only
+     - U4
+   * - ``recall_new_slot_waits_response``
+     - a new op after the write-back acknowledge of a recalled line, response stalled
+     - its ReadUnique follows the response handshake
+     - U4
+   * - ``recall_during_fill_staging``
+     - recall after the last beat while the fill's words may still be staged
+     - the write-back carries the fill with its one op applied
+     - U4
+
+Barrier and wait tests
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 30 14
+
+   * - Test
+     - Exercises
+     - Checks beyond the model
+     - Covers
+   * - ``barrier_single_back_to_back``
+     - one-participant barrier completing twice with events stalled, then a third arrival
+     - BARRIER_BUSY, two releases in generation order
+     - U5, C4
+   * - ``barrier_generation_wrap``
+     - six generations of four participants, next-generation arrivals before the release, count and generation errors
+     - indices, six releases with alternating generations
+     - U5, C4
+   * - ``barrier_release_latency``
+     - 40 barriers of one to six participants
+     - release within 8 cycles of the completing arrival
+     - U5
+   * - ``barrier_4096``
+     - three generations of 4,096 participants, the second and third completed with events stalled and a further arrival, then 48 barriers completing in consecutive cycles
+     - release within 8 cycles and never before the completing arrival, exactly one per generation, older generation first, BARRIER_BUSY
+     - U5, C4
+   * - ``barrier_clear``
+     - ``BARRIER_CLEAR`` with a partial count and with a pending release
+     - indices and release count
+     - U5
+   * - ``wait_basic``
+     - armed and refused WAITs, a failed compare, a store
+     - statuses, one WRITE wake, none for the refused WAIT
+     - U5
+   * - ``wake_after_armed_response``
+     - a store right after a WAIT whose response is held back
+     - the wake follows the WAIT's response
+     - U5
+   * - ``wait_table_full``
+     - 129 WAITs on one word
+     - 128 armed, one NOT_ARMED, ``CNT_WATCH_FULL``, 128 wakes from one store
+     - U5
+   * - ``recall_wakes_watchers``
+     - recall of a line with an armed watch
+     - exactly one wake, reason RECALL
+     - U5
+
+Error, register and reset tests
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 30 14
+
+   * - Test
+     - Exercises
+     - Checks beyond the model
+     - Covers
+   * - ``poison``
+     - lines with beat 0, beat 1 and both poisoned, among clean lines, evicted and refilled
+     - POISON with zero data, clean lines OK, poison on the write-back
+     - U6
+   * - ``poison_errlog``
+     - two poisoned lines
+     - log, ``ERRLOG_OVERFLOW``, interrupt, ``ERRLOG_CLEAR``
+     - U6
+   * - ``ecc_single``
+     - single-bit injections at data and check bits, one read only by an eviction
+     - ``CNT_ECC_SINGLE``, no log, clean write-back
+     - U6
+   * - ``ecc_double``
+     - double-bit injections, the second wrapping from bit 71 to 0, one read only by an eviction
+     - ECC then POISON, log, interrupt, poisoned beat on the write-back
+     - U6
+   * - ``ecc_double_full_chain``
+     - a double-bit error in a line with 48 queued ops, interleaved with ops on 12 other lines
+     - every op of the chain ECC or POISON, other lines OK and their response rate reported, log
+     - U6
+   * - ``ecc_two_in_one_cycle``
+     - a 16-byte compare reading two flipped words in one pass, first single-bit then double-bit
+     - ``CNT_ECC_SINGLE`` moves by two, ECC status, one log entry and ``ERRLOG_OVERFLOW`` of one
+     - U6
+   * - ``ecc_double_victim_readout``
+     - a double-bit error read first by a victim readout, twice
+     - poisoned beat on the write-back, log, ``ERRLOG_OVERFLOW``, interrupt, POISON after the refill
+     - U6
+   * - ``ecc_double_recall_readout``
+     - as above, read first by a recall readout
+     - as above
+     - U6, U4
+   * - ``apb_registers``
+     - reset values, PSLVERR cases, byte strobes, ``MERGE_EN``, counters, ``STATUS``
+     - register values against the register map
+     - U6
+   * - ``perf_counters``
+     - random traffic with recalls, wakes, releases and refused requests
+     - every counter against what the port models saw
+     - U4, U5, U6
+   * - ``reset_mid_traffic``
+     - resets of one to eight cycles in random traffic with evictions and recalls
+     - ready in the first cycle after each reset
+     - all
+   * - ``reset_one_cycle``
+     - twelve one-cycle resets in random traffic
+     - as above
+     - all
+   * - ``first_cycle_after_reset``
+     - a request offered in the first cycle after resets of one to six cycles, idle and busy
+     - accepted in that cycle, ``pready`` high
+     - all
+   * - ``first_cycle_after_reset_recall``
+     - ``rcq_ready`` after resets of one to three cycles
+     - high in the first cycle
+     - U4
+
+Random runs
+-----------
+
+The four ``random_everything`` entries of the test list share one test and differ in seed. Each runs 30 rounds, which keeps a run well under two minutes of simulation. ``make soak`` builds the testbench once and runs the same test on more seeds and rounds outside CI (``make soak SEEDS="11 12 13" ROUNDS=500``).
+
+Unit testbenches
+================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Testbench
+     - Tests
+   * - ingress, CSR
+     - top level only
+     -
+   * - tracker and combiner
+     - ``tb_tracker``
+     - ``order``, ``fp_gap``, ``hold``, ``recall``, ``hot_off``, ``hot_on``, ``backlog``, ``scattered``, ``random`` on eight seeds
+   * - line buffer
+     - ``tb_line_buffer``
+     - RMW pipeline, forwarding and bank sharing against a slot model with its own FP reference
+   * - integer ALU
+     - ``tb_int_alu``
+     - every class, size and lane with corner operands
+   * - FP ALU
+     - ``zam_fp_alu_tb``
+     - the generated vector files of all four formats
+   * - fill and write-back engine
+     - ``tb_fill_engine``
+     - victim choice, MSHRs, fill lanes, write lanes, acknowledges and recall interaction in random phases
+   * - recall engine
+     - ``tb_recall``
+     - ``basic``, ``owed``, ``table``, ``race``, ``full``, ``latency``, ``random`` on eight seeds
+   * - barrier engine
+     - ``tb_barrier``
+     - multi-participant, mismatch, one participant stalled, generation wrap, clear, latency, large count, random with reset
+   * - watch table
+     - ``tb_watch_table``
+     - arm, wake and drain against a behavioural model
+   * - response and events
+     - ``tb_zam_response``
+     - completion, member walk and event arbitration against a behavioural model
+   * - common library
+     - ``tb_arb``, ``tb_fifo``, ``tb_rf``, ``tb_secded``, ``tb_skid``
+     - fairness, queue contents, register file read-during-write, every single-bit and random double-bit error, skid throughput
+
+The reference model has its own self-test, and its FP results are checked against vectors generated with softfloatpy (Berkeley SoftFloat).
+
+Known failures
+==============
+
+Tests that fail on the current RTL stay in the list and are named in ``dv/known_failures.txt`` with a one-line reason. ``make test`` reports them as known and does not count them as failures.
