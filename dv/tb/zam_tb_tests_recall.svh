@@ -214,7 +214,8 @@ task test_recall_meets_victim_choice();
     step(40);
     for (int i = 0; i < 3; i++)
     void'(send(
-        make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_8, addr_of(resident, 56), pick_value(3), 128'(~value))
+        make_op(
+            ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_8, addr_of(resident, 56), pick_value(3), 128'(~value))
     ));
     mark = accept_mark();
     void'(send(random_op(fresh, 0)));
@@ -243,7 +244,8 @@ task test_recall_meets_victim_choice();
     if (wakes != 1 || reason != ZAM_WAKE_RECALL) begin
       if (wrong_wakes == 0)
         first_wrong = $sformatf(
-            "first in round %0d: %0d wakes, last reason %0d", round, wakes, reason);
+            "first in round %0d: %0d wakes, last reason %0d", round, wakes, reason
+        );
       wrong_wakes++;
     end
   end

@@ -16,15 +16,19 @@ task test_recall_forced_staging();
     zam_tb_lines_t misses;
     bit [41:0] target;
     for (int s = 0; s < 4; s++)
-      for (int k = 0; k < 8; k++) residents.push_back(line_in(4 * (round % 3) + s, 2200 + 40 * round + k));
+    for (int k = 0; k < 8; k++)
+    residents.push_back(line_in(4 * (round % 3) + s, 2200 + 40 * round + k));
     warm(residents);
-    for (int k = 0; k < 16; k++) misses.push_back(line_in(4 * (round % 3) + k % 4, 2220 + 40 * round + k));
-    target = misses[8 + round % 8];
+    for (int k = 0; k < 16; k++)
+    misses.push_back(line_in(4 * (round % 3) + k % 4, 2220 + 40 * round + k));
+    target = misses[8+round%8];
     env.recall.on_fill[target] = 1;
     bank_burst(hot, 16);
     foreach (misses[k]) begin
       void'(send(random_op(misses[k], 0)));
-      void'(load_add(addr_of(hot[env.rng.below(hot.size())], 8 * env.rng.below(8)), env.rng.next()));
+      void'(load_add(
+          addr_of(hot[env.rng.below(hot.size())], 8 * env.rng.below(8)), env.rng.next()
+      ));
     end
     bank_burst(hot, 60);
     settle();
@@ -99,7 +103,7 @@ task test_recall_mid_combine();
     warm('{line});
     fills = int'(env.llc.fills_given);
     image = env.llc.line_data(line);
-    want = image[64*word+:64];
+    want  = image[64*word+:64];
     for (int i = 0; i < burst; i++) begin
       bit [63:0] operand = env.rng.next() | 64'd1;
       want += operand;
@@ -210,8 +214,8 @@ endfunction
 task register_soft(bit [11:0] addr, bit [31:0] want, string what);
   bit [31:0] data;
   apb_read(addr, data);
-  expect_soft(data == want, $sformatf("%s: 0x%03x reads 0x%08x, expected 0x%08x", what, addr, data,
-                                      want));
+  expect_soft(data == want, $sformatf(
+              "%s: 0x%03x reads 0x%08x, expected 0x%08x", what, addr, data, want));
 endtask
 
 function string findings_text();
@@ -244,8 +248,20 @@ task test_ecc_two_in_one_cycle();
   inject_single(single_line, 0, 12);
   inject_single(single_line, 1, 40);
   register_soft(REG_CNT_ECC_SINGLE, count_then, "CNT_ECC_SINGLE before the flipped words are read");
-  wait_done(send(make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(single_line, 0), pick_value(4),
-                         pick_value(4))), d);
+  wait_done(send(
+            make_op(
+                ZAM_OP_COMPARE,
+                4'd0,
+                ZAM_SIZE_16,
+                addr_of(
+                    single_line, 0
+                ),
+                pick_value(
+                    4
+                ),
+                pick_value(
+                    4))
+            ), d);
   expect_soft(d.status == ZAM_ST_OK, $sformatf(
               "16-byte compare over two corrected words answered status %0d", d.status));
   settle();
@@ -257,12 +273,23 @@ task test_ecc_two_in_one_cycle();
   // double-bit pair
   inject_double(double_line, 0, 20);
   inject_double(double_line, 1, 50);
-  wait_done(send(make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(double_line, 0), pick_value(4),
-                         pick_value(4))), d);
-  expect_soft(d.status == ZAM_ST_ECC, $sformatf(
-              "16-byte compare over two double-bit errors answered status %0d, expected ECC",
-              d.status
-              ));
+  wait_done(send(
+            make_op(
+                ZAM_OP_COMPARE,
+                4'd0,
+                ZAM_SIZE_16,
+                addr_of(
+                    double_line, 0
+                ),
+                pick_value(
+                    4
+                ),
+                pick_value(
+                    4))
+            ), d);
+  expect_soft(
+      d.status == ZAM_ST_ECC, $sformatf(
+      "16-byte compare over two double-bit errors answered status %0d, expected ECC", d.status));
   settle();
   apb_read(REG_ERRLOG_INFO, value);
   expect_soft(value[31] && value[2:0] == 3'd0 && value[10:9] == 2'd0, $sformatf(
@@ -303,9 +330,9 @@ endtask
 task expect_poisoned(bit [41:0] line, int word);
   zam_tb_done_t d;
   wait_done(load_add(addr_of(line, 8 * word), 64'd1), d);
-  expect_soft(d.status == ZAM_ST_POISON, $sformatf(
-              "op on line 0x%011x after its refill answered status %0d, expected POISON", line,
-              d.status));
+  expect_soft(
+      d.status == ZAM_ST_POISON, $sformatf(
+      "op on line 0x%011x after its refill answered status %0d, expected POISON", line, d.status));
 endtask
 
 task readout_test(bit recall);
@@ -314,10 +341,9 @@ task readout_test(bit recall);
   bit [31:0] value;
   readout_case(recall, 0, first, 2);
   apb_read(REG_ERRLOG_INFO, value);
-  expect_soft(value[31] && value[2:0] == 3'd0 && value[10:8] == 3'd2, $sformatf(
-              "ERRLOG_INFO 0x%08x after a readout error in word 2, expected VALID, kind 0, word 2",
-              value
-              ));
+  expect_soft(
+      value[31] && value[2:0] == 3'd0 && value[10:8] == 3'd2, $sformatf(
+      "ERRLOG_INFO 0x%08x after a readout error in word 2, expected VALID, kind 0, word 2", value));
   register_soft(REG_ERRLOG_ADDR_LO, first[31:0], "ERRLOG_ADDR_LO after a readout error");
   register_soft(REG_ERRLOG_OVERFLOW, 32'd0, "ERRLOG_OVERFLOW after the first readout error");
   apb_read(REG_IRQ_STATUS, value);
@@ -387,7 +413,8 @@ task test_barrier_4096();
   expect_arrival(last[0], ZAM_ST_OK, participants - 1, 1'b1);
   settle(16);
   check_release(Wide, 0, 1'b0, d[0], 1'b1, worst_wide);
-  $display("barrier_4096: generation 0 released %0d cycles after its completing arrival", worst_wide);
+  $display("barrier_4096: generation 0 released %0d cycles after its completing arrival",
+           worst_wide);
 
   // many small barriers completing together
   for (int b = 0; b < 48; b++)
@@ -419,7 +446,9 @@ task test_barrier_4096();
   wait_done(last[2], d[2]);
   expect_true(count_releases(Wide) == 1, $sformatf(
               "%0d releases of barrier %0d with the event channel stalled, expected 1",
-              count_releases(Wide),
+              count_releases(
+                  Wide
+              ),
               Wide
               ));
   step(50);
@@ -469,30 +498,51 @@ task test_compare128_fail_in_merged_chain();
     else changed[env.rng.below(64)] ^= 1'b1;
     void'(send(
         make_op(
-            ZAM_OP_LOAD, ZAM_FN_FADD, ZAM_SIZE_8, addr_of(line, 56), 128'(fp_special(0, 10)), '0,
+            ZAM_OP_LOAD,
+            ZAM_FN_FADD,
+            ZAM_SIZE_8,
+            addr_of(
+                line, 56
+            ),
+            128'(fp_special(
+                0, 10
+            )),
+            '0,
             ZAM_FP64)
     ));
     for (int k = 0; k < leading; k++) begin
       labels.push_back(send(
                        make_op(
-                           ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(line, 0),
-                           k == leading - 1 ? changed : value, value)
+                           ZAM_OP_COMPARE,
+                           4'd0,
+                           ZAM_SIZE_16,
+                           addr_of(
+                               line, 0
+                           ),
+                           k == leading - 1 ? changed : value,
+                           value)
                        ));
       want.push_back(value);
     end
     labels.push_back(send(
                      make_op(
-                         ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(line, 0),
-                         {env.rng.next(), env.rng.next()}, value)
+                         ZAM_OP_COMPARE,
+                         4'd0,
+                         ZAM_SIZE_16,
+                         addr_of(
+                             line, 0
+                         ),
+                         {
+                           env.rng.next(), env.rng.next()
+                         },
+                         value)
                      ));
     want.push_back(changed);
     labels.push_back(send(
-                     make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(line, 0), value, changed)
-                     ));
+                     make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(line, 0), value, changed)));
     want.push_back(changed);
-    labels.push_back(send(
-                     make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(line, 0), final_value, value)
-                     ));
+    labels.push_back(
+        send(make_op(ZAM_OP_COMPARE, 4'd0, ZAM_SIZE_16, addr_of(line, 0), final_value, value)));
     want.push_back(value);
     wait_home_idle();
     foreach (labels[i]) begin
@@ -544,8 +594,13 @@ task test_bf16_nan_subnormal();
       void'(send(make_op(ZAM_OP_SWAP, 4'd0, ZAM_SIZE_2, addr, 128'(cases[i][0]))));
       add = send(
           make_op(
-              pass == 0 ? ZAM_OP_LOAD : ZAM_OP_STORE, ZAM_FN_FADD, ZAM_SIZE_2, addr,
-              128'(cases[i][1]), '0, ZAM_BF16)
+              pass == 0 ? ZAM_OP_LOAD : ZAM_OP_STORE,
+              ZAM_FN_FADD,
+              ZAM_SIZE_2,
+              addr,
+              128'(cases[i][1]),
+              '0,
+              ZAM_BF16)
       );
       read = send(make_op(ZAM_OP_LOAD, ZAM_FN_EOR, ZAM_SIZE_2, addr, 128'd0));
       wait_done(add, d);
@@ -586,7 +641,7 @@ task test_random_everything();
   void'($value$plusargs("rounds=%d", rounds));
   for (int k = 0; k < 4; k++) hot.push_back(line_in(env.rng.below(16), 3000 + k));
   backpressure_knobs();
-  env.recall.pool = lines;
+  env.recall.pool   = lines;
   env.home.keep_log = 1'b0;
   for (int round = 0; round < rounds; round++) begin
     int length = 1500 + env.rng.below(1500);
@@ -600,8 +655,13 @@ task test_random_everything();
     // poisoned line
     if (env.rng.chance(40)) begin
       bit [41:0] line = lines[env.rng.below(lines.size())];
-      if (!env.llc.owned(line) && !env.llc.wb_open.exists(line) && !env.recall.open.exists(line))
-      begin
+      if (!env.llc.owned(
+              line
+          ) && !env.llc.wb_open.exists(
+              line
+          ) && !env.recall.open.exists(
+              line
+          )) begin
         env.llc.poison_line(env.cycle, line, 2'(1 + env.rng.below(3)));
         damaged[line] = 1'b1;
         poisoned++;
@@ -634,8 +694,8 @@ task test_random_everything();
       env.recall.random_pct = 0;
       settle();
       foreach (env.llc.held[line])
-        if (!line[41] && env.llc.mem_poison[line] == 2'b00 && !damaged.exists(line))
-          held.push_back(line);
+      if (!line[41] && env.llc.mem_poison[line] == 2'b00 && !damaged.exists(line))
+        held.push_back(line);
       if (held.size() > 0) begin
         bit [41:0] line = held[env.rng.below(held.size())];
         int word = env.rng.below(8);
