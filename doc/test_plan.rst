@@ -225,7 +225,7 @@ Barrier and wait tests
      - release within 8 cycles of the completing arrival
      - U5
    * - ``barrier_4096``
-     - three generations of 4,096 participants, the second and third completed with events stalled and a further arrival, then 48 barriers completing in consecutive cycles
+     - three generations of 4,096 participants with next-generation arrivals before the release, 48 small barriers completing in consecutive cycles after the first generation, the second and third generations completed with events stalled, then one more arrival
      - release within 8 cycles and never before the completing arrival, exactly one per generation, older generation first, BARRIER_BUSY
      - U5, C4
    * - ``barrier_clear``
