@@ -52,16 +52,18 @@ module zam_lb_bank_sched
     input  logic      [ZAM_WORDS-1:0][ ZAM_WORD_W-1:0] rd_data_i,
     input  logic      [ZAM_WORDS-1:0]                  rd_single_i,
     input  logic      [ZAM_WORDS-1:0]                  rd_double_i,
-    input  logic      [ZAM_WORDS-1:0][ZAM_CHECK_W-1:0] rd_syndrome_i,
     output logic      [ZAM_WORDS-1:0]                  wr_en_o,
     output zam_slot_t [ZAM_WORDS-1:0]                  wr_slot_o,
     output logic      [ZAM_WORDS-1:0][ ZAM_WORD_W-1:0] wr_data_o,
     output logic      [ZAM_WORDS-1:0][  ZAM_ECC_W-1:0] wr_flip_o,
 
-    // ISSUE BUBBLE AND CORRECTED READOUT WORDS
-    output logic     bubble_o,
-    output logic     err_valid_o,
-    output zam_err_t err_o
+    // ECC ERRORS OF READOUT WORDS, IN THE CYCLE AFTER THE READ
+    output logic      [ZAM_WORDS-1:0] readout_single_o,
+    output logic      [ZAM_WORDS-1:0] readout_double_o,
+    output zam_slot_t [ZAM_WORDS-1:0] readout_slot_o,
+
+    // ISSUE BUBBLE
+    output logic bubble_o
 );
 
   localparam int unsigned WAIT_W = $clog2(ZAM_STARVE_LIMIT + 1);
@@ -161,41 +163,10 @@ module zam_lb_bank_sched
     end
   end
 
-  // CORRECTED READOUT WORDS
-  // One report per cycle, lowest bank first. The line may already have a new
-  // tag, so the report carries the word and syndrome only.
-  logic [ZAM_WORDS-1:0] corrected;
-  logic [ZAM_WORD_IDX_W-1:0] corrected_bank;
-  logic corrected_any;
-
-  assign corrected = (engine_rd_q | recall_rd_q) & rd_single_i;
-
-  zam_find_first #(
-      .N(ZAM_WORDS)
-  ) u_corrected (
-      .in_i   (corrected),
-      .index_o(corrected_bank),
-      .found_o(corrected_any)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-    end else begin
-      err_valid_o <= corrected_any;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (corrected_any) begin
-      err_o <= '{
-          kind: ZAM_ERR_ECC_SINGLE,
-          line_addr: '0,
-          word: corrected_bank,
-          syndrome: rd_syndrome_i[corrected_bank]
-      };
-    end
-  end
+  // READOUT ERRORS
+  assign readout_single_o = (engine_rd_q | recall_rd_q) & rd_single_i;
+  assign readout_double_o = (engine_rd_q | recall_rd_q) & rd_double_i;
+  assign readout_slot_o   = rd_slot_q;
 
   // STARVATION
   logic [ZAM_WORDS-1:0][WAIT_W-1:0] fill_wait_q;

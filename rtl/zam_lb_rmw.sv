@@ -10,10 +10,9 @@ module zam_lb_rmw
     input zam_pass_t pass_i,
 
     // BANK WORDS, DECODED, ONE CYCLE AFTER THE READ
-    input logic [ZAM_WORDS-1:0][ ZAM_WORD_W-1:0] bank_data_i,
-    input logic [ZAM_WORDS-1:0]                  bank_single_i,
-    input logic [ZAM_WORDS-1:0]                  bank_double_i,
-    input logic [ZAM_WORDS-1:0][ZAM_CHECK_W-1:0] bank_syndrome_i,
+    input logic [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] bank_data_i,
+    input logic [ZAM_WORDS-1:0]                 bank_single_i,
+    input logic [ZAM_WORDS-1:0]                 bank_double_i,
 
     // DIRECTORY
     input  logic      [ZAM_SLOTS-1:0][ZAM_BEATS-1:0] poison_i,
@@ -49,11 +48,14 @@ module zam_lb_rmw
     output logic           store_valid_o,
     output zam_slot_t      store_slot_o,
 
-    // OCCUPANCY, ERRORS AND COUNTS
-    output logic     [ZAM_SLOTS-1:0] in_flight_o,
-    output logic                     err_valid_o,
-    output zam_err_t                 err_o,
-    output logic                     passes_o
+    // ECC ERRORS OF USED WORDS, PER BANK, AT DECODE
+    output logic           [ZAM_WORDS-1:0] ecc_single_o,
+    output logic           [ZAM_WORDS-1:0] ecc_double_o,
+    output zam_line_addr_t                 ecc_line_o,
+
+    // OCCUPANCY AND COUNTS
+    output logic [ZAM_SLOTS-1:0] in_flight_o,
+    output logic                 passes_o
 );
 
   localparam int unsigned WORD_BYTES = ZAM_WORD_W / 8;
@@ -207,7 +209,6 @@ module zam_lb_rmw
   pair_t                      decode_bank;
   logic  [               1:0] decode_single;
   logic  [               1:0] decode_double;
-  logic  [   ZAM_CHECK_W-1:0] decode_syndrome[2];
   logic  [               1:0] decode_half;
 
   assign decode_word[0] = op_q[1].word;
@@ -218,7 +219,6 @@ module zam_lb_rmw
     assign decode_bank[half] = bank_data_i[decode_word[half]];
     assign decode_single[half] = bank_single_i[decode_word[half]];
     assign decode_double[half] = bank_double_i[decode_word[half]];
-    assign decode_syndrome[half] = bank_syndrome_i[decode_word[half]];
   end
 
   // FORWARDING
@@ -325,34 +325,22 @@ module zam_lb_rmw
     line_q[2] <= decode_line;
   end
 
-  // ECC REPORT
-  // One report per cycle, an uncorrectable word ahead of a corrected one.
-  logic report;
-  logic report_high;
-  logic report_double;
-
-  assign report = valid_q[1] & (|double_used | |single_used);
-  assign report_double = |double_used;
-  assign report_high = report_double ? ~double_used[0] : ~single_used[0];
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-    end else begin
-      err_valid_o <= report;
+  // ECC ERRORS
+  // A pair pass reads two banks, so it can find two errors in one cycle.
+  always_comb begin
+    ecc_single_o = '0;
+    ecc_double_o = '0;
+    for (int half = 0; half < 2; half++) begin
+      if (valid_q[1] && single_used[half]) begin
+        ecc_single_o[decode_word[half]] = 1'b1;
+      end
+      if (valid_q[1] && double_used[half]) begin
+        ecc_double_o[decode_word[half]] = 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (report) begin
-      err_o <= '{
-          kind: report_double ? ZAM_ERR_ECC_DOUBLE : ZAM_ERR_ECC_SINGLE,
-          line_addr: decode_line,
-          word: decode_word[report_high],
-          syndrome: decode_syndrome[report_high]
-      };
-    end
-  end
+  assign ecc_line_o = decode_line;
 
   // EXECUTE STAGE
   pair_t                  exec_new;

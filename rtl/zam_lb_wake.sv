@@ -19,6 +19,8 @@ module zam_lb_wake
 
     // PASSES FROM BANK READ TO WRITE STAGE
     input logic [ZAM_SLOTS-1:0] in_flight_i,
+    input logic                 pass_valid_i,  // pass at the read stage
+    input zam_slot_t            pass_slot_i,
 
     // WAKE PORT
     output logic             wake_valid_o,
@@ -45,14 +47,27 @@ module zam_lb_wake
   // LEAVE WAKES
   // A recall drain can still have passes in flight, and a WAIT among them may
   // arm after the drain, so a leave wake waits for the slot to empty.
+  // The slot is chosen one cycle ahead to keep the 128-slot search off the
+  // wake port. Passes in flight then are already counted, and a pass issued
+  // in the wake cycle is checked against the chosen slot.
   logic      [ZAM_SLOTS-1:0] eligible;
   logic      [ZAM_SLOTS-1:0] dropped;
   logic      [ZAM_SLOTS-1:0] candidate;
+  logic      [ZAM_SLOTS-1:0] leaving;
   zam_slot_t                 first_slot;
   logic                      any_candidate;
+  logic                      leave_valid_q;
+  zam_slot_t                 leave_slot_q;
   logic                      leave_wake;
 
-  assign eligible  = pending_q & ~in_flight_i;
+  assign leave_wake = leave_valid_q & ~store_wake & ~(pass_valid_i && pass_slot_i == leave_slot_q);
+
+  always_comb begin
+    leaving = '0;
+    leaving[leave_slot_q] = leave_wake;
+  end
+
+  assign eligible  = pending_q & ~in_flight_i & ~leaving;
   assign dropped   = eligible & ~watched_q;
   assign candidate = eligible & watched_q;
 
@@ -64,16 +79,26 @@ module zam_lb_wake
       .found_o(any_candidate)
   );
 
-  assign leave_wake   = any_candidate & ~store_wake;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      leave_valid_q <= 1'b0;
+    end else begin
+      leave_valid_q <= any_candidate;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    leave_slot_q <= first_slot;
+  end
 
   // PORT
   assign wake_valid_o = store_wake | leave_wake;
-  assign wake_slot_o  = store_wake ? store_slot_i : first_slot;
+  assign wake_slot_o  = store_wake ? store_slot_i : leave_slot_q;
 
   always_comb begin
     if (store_wake) begin
       wake_reason_o = ZAM_WAKE_WRITE;
-    end else if (recall_q[first_slot]) begin
+    end else if (recall_q[leave_slot_q]) begin
       wake_reason_o = ZAM_WAKE_RECALL;
     end else begin
       wake_reason_o = ZAM_WAKE_EVICT;
@@ -87,14 +112,11 @@ module zam_lb_wake
 
   always_comb begin
     watched_d = watched_q;
-    pending_d = pending_q & ~dropped;
+    pending_d = pending_q & ~dropped & ~leaving;
     recall_d  = recall_q;
 
     if (wake_valid_o) begin
       watched_d[wake_slot_o] = 1'b0;
-    end
-    if (leave_wake) begin
-      pending_d[first_slot] = 1'b0;
     end
     if (arm_valid_i) begin
       watched_d[arm_slot_i] = 1'b1;
@@ -126,7 +148,7 @@ module zam_lb_wake
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       age_q <= '0;
-    end else if (!any_candidate || leave_wake) begin
+    end else if (!leave_valid_q || leave_wake) begin
       age_q <= '0;
     end else if (age_q != AGE_W'(ZAM_STARVE_LIMIT)) begin
       age_q <= age_q + AGE_W'(1);

@@ -16,14 +16,15 @@ module zam_line_buffer
            zam_bank_if.line_buffer  recall_bank,
            zam_residency_if.sink    residency,
            zam_watch_if.line_buffer watch,
-    output logic                    err_valid_o,
-    output zam_err_t                err_o,
+    output logic     [ZAM_WORDS-1:0] err_valid_o,  // one report per bank
+    output zam_err_t [ZAM_WORDS-1:0] err_o,
     output zam_perf_t               perf_o
 );
 
   // DIRECTORY
   logic [ZAM_SLOTS-1:0][ZAM_BEATS-1:0] poison;
   zam_tag_t [ZAM_SLOTS-1:0] tag;
+  zam_tag_t [ZAM_SLOTS-1:0] victim_tag;
   logic [ZAM_SLOTS-1:0] readout_wait;
   logic evict_valid;
   zam_slot_t evict_slot;
@@ -61,6 +62,7 @@ module zam_line_buffer
       .ecc_poison_beats_i  (ecc_poison_beats),
       .state_o             (dir.state),
       .tag_o               (tag),
+      .victim_tag_o        (victim_tag),
       .poison_o            (poison),
       .plru_o              (dir.plru),
       .readout_wait_o      (readout_wait),
@@ -85,8 +87,9 @@ module zam_line_buffer
   logic                                            store_valid;
   zam_slot_t                                       store_slot;
   logic      [     ZAM_SLOTS-1:0]                  in_flight;
-  logic                                            pass_err_valid;
-  zam_err_t                                        pass_err;
+  logic      [     ZAM_WORDS-1:0]                  pass_single;
+  logic      [     ZAM_WORDS-1:0]                  pass_double;
+  zam_line_addr_t                                  pass_line;
   logic                                            passes;
 
   zam_lb_rmw u_rmw (
@@ -97,7 +100,6 @@ module zam_line_buffer
       .bank_data_i       (rd_data),
       .bank_single_i     (rd_single),
       .bank_double_i     (rd_double),
-      .bank_syndrome_i   (rd_syndrome),
       .poison_i          (poison),
       .tag_i             (tag),
       .ecc_poison_valid_o(ecc_poison_valid),
@@ -123,8 +125,9 @@ module zam_line_buffer
       .store_valid_o     (store_valid),
       .store_slot_o      (store_slot),
       .in_flight_o       (in_flight),
-      .err_valid_o       (pass_err_valid),
-      .err_o             (pass_err),
+      .ecc_single_o      (pass_single),
+      .ecc_double_o      (pass_double),
+      .ecc_line_o        (pass_line),
       .passes_o          (passes)
   );
 
@@ -143,6 +146,8 @@ module zam_line_buffer
       .drain_valid_i(residency.drain_valid),
       .drain_slot_i (residency.drain_slot),
       .in_flight_i  (in_flight),
+      .pass_valid_i (pass.valid),
+      .pass_slot_i  (pass.pass.slot),
       .wake_valid_o (watch.wake_valid),
       .wake_slot_o  (watch.wake_slot),
       .wake_reason_o(watch.wake_reason),
@@ -156,8 +161,9 @@ module zam_line_buffer
   zam_slot_t [ZAM_WORDS-1:0]                 bank_wr_slot;
   logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] bank_wr_data;
   logic      [ZAM_WORDS-1:0][ ZAM_ECC_W-1:0] bank_wr_flip;
-  logic                                      readout_err_valid;
-  zam_err_t                                  readout_err;
+  logic      [ZAM_WORDS-1:0]                 readout_single;
+  logic      [ZAM_WORDS-1:0]                 readout_double;
+  zam_slot_t [ZAM_WORDS-1:0]                 readout_slot;
 
   zam_lb_bank_sched u_bank_sched (
       .clk_i               (clk_i),
@@ -198,14 +204,14 @@ module zam_line_buffer
       .rd_data_i           (rd_data),
       .rd_single_i         (rd_single),
       .rd_double_i         (rd_double),
-      .rd_syndrome_i       (rd_syndrome),
       .wr_en_o             (wr_en),
       .wr_slot_o           (bank_wr_slot),
       .wr_data_o           (bank_wr_data),
       .wr_flip_o           (bank_wr_flip),
-      .bubble_o            (pass.bubble),
-      .err_valid_o         (readout_err_valid),
-      .err_o               (readout_err)
+      .readout_single_o    (readout_single),
+      .readout_double_o    (readout_double),
+      .readout_slot_o      (readout_slot),
+      .bubble_o            (pass.bubble)
   );
 
   zam_lb_bank_array u_bank_array (
@@ -222,10 +228,44 @@ module zam_line_buffer
       .wr_flip_i    (bank_wr_flip)
   );
 
-  // ERROR REPORT
-  // Pass errors go first; a corrected readout word in the same cycle is not reported.
-  assign err_valid_o = pass_err_valid | readout_err_valid;
-  assign err_o = pass_err_valid ? pass_err : readout_err;
+  // ERROR REPORTS
+  // A bank is read at most once per cycle, by a pass or by a readout, so
+  // every bank has its own report and no error of a cycle is lost.
+  logic [ZAM_WORDS-1:0] report;
+  logic [ZAM_WORDS-1:0] report_double;
+
+  assign report = pass_single | pass_double | readout_single | readout_double;
+  assign report_double = pass_double | readout_double;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_valid_o <= '0;
+    end else begin
+      err_valid_o <= report;
+    end
+  end
+
+  for (genvar word = 0; word < ZAM_WORDS; word++) begin : g_report
+    zam_slot_t      slot;
+    zam_line_addr_t readout_line;
+
+    // A victim readout runs after the slot got its new tag.
+    assign slot = readout_slot[word];
+    assign readout_line = {
+      readout_wait[slot] ? victim_tag[slot] : tag[slot], slot[ZAM_SLOT_W-1:ZAM_WAY_W]
+    };
+
+    always_ff @(posedge clk_i) begin
+      if (report[word]) begin
+        err_o[word] <= '{
+            kind: report_double[word] ? ZAM_ERR_ECC_DOUBLE : ZAM_ERR_ECC_SINGLE,
+            line_addr: (pass_single[word] | pass_double[word]) ? pass_line : readout_line,
+            word: ZAM_WORD_IDX_W'(word),
+            syndrome: rd_syndrome[word]
+        };
+      end
+    end
+  end
 
   // PERFORMANCE
   always_comb begin

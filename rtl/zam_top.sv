@@ -121,12 +121,12 @@ module zam_top
   zam_evt_if wake_bus ();
 
   // CONTROL, ERRORS AND COUNTERS
-  localparam int unsigned ERR_SOURCES = 5;
+  localparam int unsigned ERR_SOURCES = 4 + ZAM_WORDS;
   localparam int unsigned ERR_INGRESS = 0;
-  localparam int unsigned ERR_LINE_BUFFER = 1;
-  localparam int unsigned ERR_BARRIER = 2;
-  localparam int unsigned ERR_WATCH = 3;
-  localparam int unsigned ERR_FILL = 4;
+  localparam int unsigned ERR_LINE_BUFFER = 1;  // one source per bank
+  localparam int unsigned ERR_BARRIER = ERR_LINE_BUFFER + ZAM_WORDS;
+  localparam int unsigned ERR_WATCH = ERR_BARRIER + 1;
+  localparam int unsigned ERR_FILL = ERR_WATCH + 1;
   localparam int unsigned PERF_SOURCES = 4;
 
   zam_ctrl_t                                         ctrl;
@@ -413,8 +413,8 @@ module zam_top
       .recall_bank  (recall_bank_bus),
       .residency    (residency_bus),
       .watch        (watch_bus),
-      .err_valid_o  (err_valid[ERR_LINE_BUFFER]),
-      .err_o        (err[ERR_LINE_BUFFER]),
+      .err_valid_o  (err_valid[ERR_LINE_BUFFER+:ZAM_WORDS]),
+      .err_o        (err[ERR_LINE_BUFFER+:ZAM_WORDS]),
       .perf_o       (line_buffer_perf)
   );
 

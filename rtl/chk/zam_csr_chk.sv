@@ -1,7 +1,9 @@
 // Bus, interrupt and counter rules of the register block.
 module zam_csr_chk
   import zam_pkg::*;
-(
+#(
+    parameter int unsigned ERR_SOURCES = 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -25,8 +27,31 @@ module zam_csr_chk
     input logic [31:0] ecc_single_q,
     input logic [31:0] illegal_q,
     input logic [31:0] barrier_err_q,
-    input logic [31:0] watch_full_q
+    input logic [31:0] watch_full_q,
+
+    input logic     [ERR_SOURCES-1:0] err_valid_i,
+    input zam_err_t [ERR_SOURCES-1:0] err_i,
+    input zam_err_t                   log_q
 );
+
+  localparam int unsigned KINDS = 6;
+  localparam logic [31:0] GUARD = 32'hffff_ff00;  // far enough from saturation
+
+  // ERRORS OF THE CYCLE PER KIND
+  logic [KINDS-1:0][31:0] count;
+  logic [31:0] uncorrectable;
+
+  always_comb begin
+    count = '0;
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (err_valid_i[source] && int'(err_i[source].kind) == kind) begin
+          count[kind] = count[kind] + 32'd1;
+        end
+      end
+    end
+    uncorrectable = count[ZAM_ERR_ECC_DOUBLE] + count[ZAM_ERR_POISON];
+  end
 
   // HOST PROTOCOL
   a_enable_with_select :
@@ -86,12 +111,45 @@ module zam_csr_chk
       overflow_q
   ));
 
+  // Each counter adds every error of its kind reported in the cycle.
+  a_ecc_single_adds_all :
+  assert property (ecc_single_q < GUARD
+                   |=> ecc_single_q == $past(ecc_single_q) + $past(count[ZAM_ERR_ECC_SINGLE]));
+
+  a_illegal_adds_all :
+  assert property (illegal_q < GUARD
+                   |=> illegal_q == $past(illegal_q) + $past(count[ZAM_ERR_ILLEGAL]));
+
+  a_barrier_adds_all :
+  assert property (barrier_err_q < GUARD
+                   |=> barrier_err_q == $past(barrier_err_q) + $past(count[ZAM_ERR_BARRIER]));
+
+  a_watch_full_adds_all :
+  assert property (watch_full_q < GUARD
+                   |=> watch_full_q == $past(watch_full_q) + $past(count[ZAM_ERR_WATCH_FULL]));
+
+  // An uncorrectable error either fills the empty log or adds to the overflow.
+  a_uncorrectable_all_kept :
+  assert property (!log_clear && overflow_q < GUARD
+                   |=> overflow_q + 32'(log_valid_q && !$past(log_valid_q))
+                       == $past(overflow_q) + $past(uncorrectable));
+
+  a_log_keeps_first :
+  assert property (log_valid_q && !log_clear |=> log_valid_q && log_q == $past(log_q));
+
+  for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind
+    a_irq_for_every_kind :
+    assert property (count[kind] != '0 |=> irq_status_q[kind]);
+  end
+
   a_overflow_needs_log :
   assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_q != '0 |-> log_valid_q);
 
 endmodule
 
-bind zam_csr zam_csr_chk u_zam_csr_chk (
+bind zam_csr zam_csr_chk #(
+    .ERR_SOURCES(ERR_SOURCES)
+) u_zam_csr_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .psel_i       (psel_i),
@@ -113,5 +171,8 @@ bind zam_csr zam_csr_chk u_zam_csr_chk (
     .ecc_single_q (ecc_single_q),
     .illegal_q    (illegal_q),
     .barrier_err_q(barrier_err_q),
-    .watch_full_q (watch_full_q)
+    .watch_full_q (watch_full_q),
+    .err_valid_i  (err_valid_i),
+    .err_i        (err_i),
+    .log_q        (log_q)
 );

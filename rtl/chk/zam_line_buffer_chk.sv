@@ -59,7 +59,16 @@ module zam_line_buffer_chk
     // CONTROL AND REPORTS
     input logic inject_valid_i,
     input logic inject_done_i,
-    input logic err_valid_i
+
+    // ECC ERRORS AND REPORTS
+    input logic     [ZAM_WORDS-1:0] bank_readout_i,
+    input logic     [ZAM_WORDS-1:0] bank_single_i,
+    input logic     [ZAM_WORDS-1:0] bank_double_i,
+    input logic                     decode_valid_i,
+    input logic     [          1:0] decode_single_i,  // bank words the pass used
+    input logic     [          1:0] decode_double_i,
+    input logic     [ZAM_WORDS-1:0] err_valid_i,
+    input zam_err_t [ZAM_WORDS-1:0] err_i
 );
 
   localparam int unsigned COUNT_W = $clog2(ZAM_STAGE_WRITE + 2);
@@ -289,6 +298,58 @@ module zam_line_buffer_chk
   assert property (wake_valid_i && wake_reason_i == ZAM_WAKE_WRITE
                    |-> write_stage_valid && wake_slot_i == write_stage_pass.slot);
 
+  // ECC REPORTS
+  // Every error found in a cycle gets a report in the next, whatever read it.
+  localparam int unsigned ERR_COUNT_W = $clog2(ZAM_WORDS + 1);
+
+  logic [ERR_COUNT_W-1:0] found;
+  logic [ERR_COUNT_W-1:0] found_double;
+  logic [ERR_COUNT_W-1:0] found_q;
+  logic [ERR_COUNT_W-1:0] found_double_q;
+  logic [ERR_COUNT_W-1:0] reported_double;
+
+  always_comb begin
+    found = '0;
+    found_double = '0;
+    reported_double = '0;
+    for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+      if (bank_readout_i[bank]) begin
+        found = found + ERR_COUNT_W'(bank_single_i[bank] | bank_double_i[bank]);
+        found_double = found_double + ERR_COUNT_W'(bank_double_i[bank]);
+      end
+      if (err_valid_i[bank] && err_i[bank].kind == ZAM_ERR_ECC_DOUBLE) begin
+        reported_double = reported_double + ERR_COUNT_W'(1);
+      end
+    end
+    for (int half = 0; half < 2; half++) begin
+      if (decode_valid_i) begin
+        found = found + ERR_COUNT_W'(decode_single_i[half] | decode_double_i[half]);
+        found_double = found_double + ERR_COUNT_W'(decode_double_i[half]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      found_q <= '0;
+      found_double_q <= '0;
+    end else begin
+      found_q <= found;
+      found_double_q <= found_double;
+    end
+  end
+
+  a_every_error_reported :
+  assert property (ERR_COUNT_W'($countones(err_valid_i)) == found_q);
+
+  a_every_double_reported :
+  assert property (reported_double == found_double_q);
+
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_report
+    a_report_names_its_bank :
+    assert property (err_valid_i[bank] |-> int'(err_i[bank].word) == bank);
+  end
+
   // ERROR INJECTION
   a_inject_done_pulse :
   assert property (inject_done_i |=> !inject_done_i);
@@ -343,5 +404,12 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .wake_recall_i       (u_wake.recall_q),
     .inject_valid_i      (ctrl_i.inject_valid),
     .inject_done_i       (inject_done_o),
-    .err_valid_i         (err_valid_o)
+    .bank_readout_i      (u_bank_sched.engine_rd_q | u_bank_sched.recall_rd_q),
+    .bank_single_i       (rd_single),
+    .bank_double_i       (rd_double),
+    .decode_valid_i      (u_rmw.valid_q[1]),
+    .decode_single_i     (u_rmw.single_used),
+    .decode_double_i     (u_rmw.double_used),
+    .err_valid_i         (err_valid_o),
+    .err_i               (err_o)
 );

@@ -15,8 +15,8 @@ module tb_line_buffer;
 
   zam_ctrl_t ctrl;
   logic      inject_done;
-  logic      err_valid;
-  zam_err_t  err;
+  logic      [ZAM_WORDS-1:0] err_valid;
+  zam_err_t  [ZAM_WORDS-1:0] err;
   zam_perf_t perf;
   logic      armed_bit;
 
@@ -57,6 +57,8 @@ module tb_line_buffer;
   int passed;
   int failed;
   int phase_errors;
+  int multi_report_cycles;  // cycles with two or more error reports
+  int readout_doubles;  // uncorrectable words found by readouts
   string phase_name;
 
   task automatic fail(string message);
@@ -82,6 +84,7 @@ module tb_line_buffer;
   // SLOT MODEL
   zam_slot_state_e m_state[ZAM_SLOTS];
   zam_line_addr_t m_line[ZAM_SLOTS];
+  zam_line_addr_t m_victim_line[ZAM_SLOTS];  // line being read out after an allocation
   logic [63:0] m_mem[ZAM_SLOTS][ZAM_WORDS];
   logic [71:0] m_flip[ZAM_SLOTS][ZAM_WORDS];  // corruption of the stored code word
   int m_last_issue[ZAM_SLOTS][ZAM_WORDS];
@@ -239,9 +242,6 @@ module tb_line_buffer;
     bit pair;
     bit poisoned;
     bit ecc;
-    bit single;
-    int double_word;
-    int single_word;
     expect_t entry;
     logic [63:0] old_word;
     logic [63:0] old_lane;
@@ -254,9 +254,6 @@ module tb_line_buffer;
     words = pair ? 2 : 1;
     poisoned = m_poison[slot] != '0;
     ecc = 1'b0;
-    single = 1'b0;
-    double_word = -1;
-    single_word = -1;
 
     // A word read from the bank shows its corruption; a word still in flight
     // is forwarded and does not.
@@ -267,17 +264,11 @@ module tb_line_buffer;
       forwarded = m_last_issue[slot][word] >= now - LATENCY;
       if (!forwarded && flip_weight(m_flip[slot][word]) >= 2) begin
         ecc = 1'b1;
-        if (double_word < 0) double_word = word;
         m_poison[slot][word/4] = 1'b1;
+        pass_err_q.push_back('{now + 2, ZAM_ERR_ECC_DOUBLE, word, m_line[slot]});
       end else if (!forwarded && flip_weight(m_flip[slot][word]) == 1) begin
-        single = 1'b1;
-        if (single_word < 0) single_word = word;
+        pass_err_q.push_back('{now + 2, ZAM_ERR_ECC_SINGLE, word, m_line[slot]});
       end
-    end
-    if (ecc) begin
-      pass_err_q.push_back('{now + 2, ZAM_ERR_ECC_DOUBLE, double_word, m_line[slot]});
-    end else if (single) begin
-      pass_err_q.push_back('{now + 2, ZAM_ERR_ECC_SINGLE, single_word, m_line[slot]});
     end
 
     entry.due = now + LATENCY;
@@ -1078,42 +1069,71 @@ module tb_line_buffer;
     end
   endtask
 
+  // Every corrupted word read out is reported, with the line it belongs to.
+  task automatic expect_readout_error(int slot, int word);
+    zam_line_addr_t line;
+    line = m_readout_wait[slot] ? m_victim_line[slot] : m_line[slot];
+    if (flip_weight(m_flip[slot][word]) >= 2) begin
+      readout_err_q.push_back('{now + 2, ZAM_ERR_ECC_DOUBLE, word, line});
+    end else if (flip_weight(m_flip[slot][word]) == 1) begin
+      readout_err_q.push_back('{now + 2, ZAM_ERR_ECC_SINGLE, word, line});
+    end
+  endtask
+
   task automatic check_errors();
-    err_expect_t want;
-    bit have;
-    have = 1'b0;
+    err_expect_t want[ZAM_WORDS];
+    bit have[ZAM_WORDS];
+    bit readout_double[ZAM_WORDS];
+    int reports;
+    have = '{default: 1'b0};
+    readout_double = '{default: 1'b0};
     while (pass_err_q.size() != 0 && pass_err_q[0].due < now) begin
       fail("pass error report missing");
       void'(pass_err_q.pop_front());
     end
-    while (readout_err_q.size() != 0 && readout_err_q[0].due < now)
+    while (readout_err_q.size() != 0 && readout_err_q[0].due < now) begin
+      fail("readout error report missing");
       void'(readout_err_q.pop_front());
-    if (pass_err_q.size() != 0 && pass_err_q[0].due == now) begin
-      want = pass_err_q.pop_front();
-      have = 1'b1;
-    end else if (readout_err_q.size() != 0 && readout_err_q[0].due == now) begin
-      want = readout_err_q[0];
-      foreach (readout_err_q[index]) begin
-        if (readout_err_q[index].due == now && readout_err_q[index].word < want.word) begin
-          want = readout_err_q[index];
+    end
+    while (pass_err_q.size() != 0 && pass_err_q[0].due == now) begin
+      err_expect_t item;
+      item = pass_err_q.pop_front();
+      if (have[item.word]) fail($sformatf("model reads bank %0d twice", item.word));
+      want[item.word] = item;
+      have[item.word] = 1'b1;
+    end
+    while (readout_err_q.size() != 0 && readout_err_q[0].due == now) begin
+      err_expect_t item;
+      item = readout_err_q.pop_front();
+      if (have[item.word]) fail($sformatf("model reads bank %0d twice", item.word));
+      want[item.word] = item;
+      have[item.word] = 1'b1;
+      readout_double[item.word] = item.kind == ZAM_ERR_ECC_DOUBLE;
+    end
+
+    reports = 0;
+    for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+      if (err_valid[bank] !== have[bank]) begin
+        fail($sformatf("error report on bank %0d %b, model %b", bank, err_valid[bank], have[bank]));
+      end else if (have[bank]) begin
+        reports++;
+        if (err[bank].kind !== want[bank].kind || int'(err[bank].word) != bank) begin
+          fail($sformatf(
+               "error report %s word %0d, model %s word %0d",
+               err[bank].kind.name(),
+               err[bank].word,
+               want[bank].kind.name(),
+               bank
+               ));
         end
+        if (err[bank].line_addr !== want[bank].line) begin
+          fail($sformatf("error line %h on bank %0d, model %h", err[bank].line_addr, bank,
+                         want[bank].line));
+        end
+        if (readout_double[bank]) readout_doubles++;
       end
-      have = 1'b1;
     end
-    if (err_valid !== have) begin
-      fail($sformatf("error report %b, model %b", err_valid, have));
-    end else if (have) begin
-      if (err.kind !== want.kind || int'(err.word) != want.word) begin
-        fail($sformatf(
-             "error report %s word %0d, model %s word %0d",
-             err.kind.name(),
-             err.word,
-             want.kind.name(),
-             want.word
-             ));
-      end
-      if (want.kind == ZAM_ERR_ECC_DOUBLE && err.line_addr !== want.line) fail("error line");
-    end
+    if (reports >= 2) multi_report_cycles++;
   endtask
 
   task automatic check_banks();
@@ -1148,9 +1168,7 @@ module tb_line_buffer;
           slot = int'(recall_if.read_slot[word]);
           recall_exp_q[word].push_back('{now + 2, zam_slot_t'(slot), stored_view(slot, word),
                                        flip_weight(m_flip[slot][word]) >= 2});
-          if (flip_weight(m_flip[slot][word]) == 1) begin
-            readout_err_q.push_back('{now + 2, ZAM_ERR_ECC_SINGLE, word, m_line[slot]});
-          end
+          expect_readout_error(slot, word);
           foreach (recall_jobs[index]) begin
             if (recall_jobs[index].slot == slot && recall_jobs[index].phase == 2) begin
               recall_jobs[index].read_left[word] = 1'b0;
@@ -1173,9 +1191,7 @@ module tb_line_buffer;
           slot = int'(bank_if.read_slot[word]);
           readout_exp_q[word].push_back('{now + 2, zam_slot_t'(slot), stored_view(slot, word),
                                         flip_weight(m_flip[slot][word]) >= 2});
-          if (flip_weight(m_flip[slot][word]) == 1) begin
-            readout_err_q.push_back('{now + 2, ZAM_ERR_ECC_SINGLE, word, m_line[slot]});
-          end
+          expect_readout_error(slot, word);
           void'(readout_q[word].pop_front());
           read_wait[word] = 0;
         end else begin
@@ -1264,6 +1280,7 @@ module tb_line_buffer;
       if (m_state[slot] != ZAM_SLOT_INVALID) begin
         m_pending[slot] = 1'b1;
         m_pending_recall[slot] = 1'b0;
+        m_victim_line[slot] = m_line[slot];
       end
       m_readout_wait[slot] = m_state[slot] != ZAM_SLOT_INVALID;
       m_state[slot] = ZAM_SLOT_NEED_FILL;
@@ -1408,7 +1425,7 @@ module tb_line_buffer;
     end
     if (!reset_first && (result_if.valid !== 1'b0 || pass_if.bubble !== 1'b0
                          || bank_if.data_valid !== '0 || watch_if.wake_valid !== 1'b0
-                         || inject_done !== 1'b0 || err_valid !== 1'b0)) begin
+                         || inject_done !== 1'b0 || err_valid !== '0)) begin
       fail("valid output during reset");
     end
     reset_first = 1'b0;
@@ -1651,6 +1668,50 @@ module tb_line_buffer;
     drain(100);
   endtask
 
+  // Several errors in one cycle, each in its own bank, and uncorrectable
+  // words found by victim and recall readouts.
+  task automatic multi_error_tests();
+    int slot;
+    int earlier;
+    zam_pass_t op;
+
+    // A 16-byte compare reading two corrupted words.
+    for (int trial = 0; trial < 4; trial++) begin
+      int word;
+      word = 2 * $urandom_range(ZAM_WORDS / 2 - 1);
+      slot = find_valid_slot(-1);
+      inject_on(slot, word, $urandom_range(71), trial == 3);
+      inject_on(slot, word + 1, $urandom_range(71), trial == 2);
+      earlier = multi_report_cycles;
+      op = make_pass(slot, word, ZAM_CL_CMP, 16);
+      run_scripted(op);
+      idle(LATENCY + 2);
+      if (multi_report_cycles == earlier) fail("pair pass with two bad words gave one report");
+      if (trial >= 2) begin
+        start_recall(slot, 1'b0);
+        drain(500);
+      end
+    end
+
+    // Victim readout with a corrected and an uncorrectable word.
+    slot = find_valid_slot(-1);
+    inject_on(slot, 1, $urandom_range(71), 1'b0);
+    inject_on(slot, 6, $urandom_range(70), 1'b1);
+    earlier = readout_doubles;
+    start_fill(slot, 1'b0);
+    drain(500);
+    if (readout_doubles != earlier + 1) fail("victim readout double-bit error not reported");
+
+    // Recall readout with an uncorrectable word.
+    slot = find_valid_slot(-1);
+    inject_on(slot, 0, $urandom_range(71), 1'b0);
+    inject_on(slot, 3, $urandom_range(70), 1'b1);
+    earlier = readout_doubles;
+    start_recall(slot, $urandom_range(1) == 1);
+    drain(500);
+    if (readout_doubles != earlier + 1) fail("recall readout double-bit error not reported");
+  endtask
+
   task automatic watch_tests();
     for (int trial = 0; trial < 40; trial++) begin
       int slot;
@@ -1740,6 +1801,8 @@ module tb_line_buffer;
     passed = 0;
     failed = 0;
     errors = 0;
+    multi_report_cycles = 0;
+    readout_doubles = 0;
     now = 0;
     ctrl = '0;
     issue_mode = 0;
@@ -1822,6 +1885,13 @@ module tb_line_buffer;
 
     begin_phase("ECC single and double errors");
     ecc_tests();
+    end_phase();
+
+    begin_phase("several ECC errors in one cycle");
+    multi_report_cycles = 0;
+    multi_error_tests();
+    $display("  %0d cycles with two or more error reports", multi_report_cycles);
+    if (multi_report_cycles < 6) fail("too few cycles with several error reports");
     end_phase();
 
     begin_phase("poisoned fills");
