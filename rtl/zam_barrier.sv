@@ -225,7 +225,6 @@ module zam_barrier
   logic     [ZAM_BARRIERS-1:0] out_mask;
   logic     [ZAM_BARRIERS-1:0] clear_mask;
   logic     [ZAM_BARRIERS-1:0] release_request;
-  logic     [ZAM_BARRIERS-1:0] release_grant;
   barrier_t                    release_index;
   logic     [ZAM_BARRIERS-1:0] older_generation;
   logic                        release_generation;
@@ -237,20 +236,57 @@ module zam_barrier
   assign clear_mask = ctrl_i.barrier_clear ? (ZAM_BARRIERS'(1) << ctrl_i.barrier_clear_id) : '0;
   assign release_request = (pending_q[0] | pending_q[1]) & ~out_mask & ~clear_mask;
 
+  // With both bits set the current generation is the older completion.
+  assign older_generation = pending_q[1] & (~pending_q[0] | generation_q);
+
+  // RELEASE ARBITER
+  // Round robin in two levels of 16, so that no 256-wide priority chain or
+  // pointer update sits behind the clear decode. Each group keeps its own
+  // pointer, which moves only when its group wins.
+  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUPS = ZAM_BARRIERS / GROUP_W;
+  localparam int unsigned MEMBER_IDX_W = $clog2(GROUP_W);
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
+
+  logic [GROUPS-1:0][     GROUP_W-1:0] group_request;
+  logic [GROUPS-1:0][     GROUP_W-1:0] member_grant;
+  logic [GROUPS-1:0][MEMBER_IDX_W-1:0] member_index;
+  logic [GROUPS-1:0]                   group_any;
+  logic [GROUPS-1:0]                   group_generation;
+  logic [GROUPS-1:0]                   group_grant;
+  logic [ GROUP_IDX_W-1:0]             group_index;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    assign group_request[group] = release_request[GROUP_W*group+:GROUP_W];
+    assign group_any[group] = |group_request[group];
+    assign group_generation[group] =
+        |(member_grant[group] & older_generation[GROUP_W*group+:GROUP_W]);
+
+    zam_rr_arb #(
+        .N(GROUP_W)
+    ) u_member_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (group_request[group]),
+        .advance_i    (out_load & group_grant[group]),
+        .grant_o      (member_grant[group]),
+        .grant_index_o(member_index[group])
+    );
+  end
+
   zam_rr_arb #(
-      .N(ZAM_BARRIERS)
-  ) u_release_arb (
+      .N(GROUPS)
+  ) u_group_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (release_request),
+      .req_i        (group_any),
       .advance_i    (out_load),
-      .grant_o      (release_grant),
-      .grant_index_o(release_index)
+      .grant_o      (group_grant),
+      .grant_index_o(group_index)
   );
 
-  // With both bits set the current generation is the older completion.
-  assign older_generation   = pending_q[1] & (~pending_q[0] | generation_q);
-  assign release_generation = |(release_grant & older_generation);
+  assign release_index = {group_index, member_index[group_index]};
+  assign release_generation = |(group_grant & group_generation);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
