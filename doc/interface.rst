@@ -470,9 +470,16 @@ Errors
      - NOT_ARMED
      - ``CNT_WATCH_FULL``, ``IRQ_STATUS.WATCH_FULL``
 
-The error log keeps the first uncorrectable error (ECC double or poison) with its kind, line address, word and syndrome, and counts later ones in ``ERRLOG_OVERFLOW``. The unit keeps serving other lines in every case.
+Every error is counted, also when several are found in the same cycle. A counter adds all the errors of its kind from that cycle, and each kind seen sets its ``IRQ_STATUS`` bit. The line buffer can find up to eight ECC errors in a cycle, one per word bank.
 
-A double-bit error found when a line is read out for write-back marks that beat poisoned in the write-back. Data of a poisoned beat is written back as it was stored.
+The error log keeps the first uncorrectable error (ECC double or poison) with its kind, line address, word and syndrome, and counts every later one in ``ERRLOG_OVERFLOW``. When several uncorrectable errors arrive in the cycle that fills the log, an ECC error is logged ahead of a poisoned fill and the lowest word ahead of the others, and the rest are counted. The unit keeps serving other lines in every case.
+
+A line read out for write-back, after an eviction or for a recall, is checked like an operand:
+
+* a single-bit error is corrected in the written-back data and counted in ``CNT_ECC_SINGLE``;
+* a double-bit error marks that beat poisoned in the write-back, and it is logged with the address of the line read out, counted and raises ``IRQ_STATUS.ECC_DOUBLE``, as for an operation.
+
+Data of a poisoned beat is written back as it was stored.
 
 Registers
 =========

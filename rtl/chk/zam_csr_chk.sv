@@ -113,33 +113,40 @@ module zam_csr_chk
 
   // Each counter adds every error of its kind reported in the cycle.
   a_ecc_single_adds_all :
-  assert property (ecc_single_q < GUARD
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ecc_single_q < GUARD
                    |=> ecc_single_q == $past(ecc_single_q) + $past(count[ZAM_ERR_ECC_SINGLE]));
 
   a_illegal_adds_all :
-  assert property (illegal_q < GUARD
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   illegal_q < GUARD
                    |=> illegal_q == $past(illegal_q) + $past(count[ZAM_ERR_ILLEGAL]));
 
   a_barrier_adds_all :
-  assert property (barrier_err_q < GUARD
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   barrier_err_q < GUARD
                    |=> barrier_err_q == $past(barrier_err_q) + $past(count[ZAM_ERR_BARRIER]));
 
   a_watch_full_adds_all :
-  assert property (watch_full_q < GUARD
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   watch_full_q < GUARD
                    |=> watch_full_q == $past(watch_full_q) + $past(count[ZAM_ERR_WATCH_FULL]));
 
   // An uncorrectable error either fills the empty log or adds to the overflow.
   a_uncorrectable_all_kept :
-  assert property (!log_clear && overflow_q < GUARD
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !log_clear && overflow_q < GUARD
                    |=> overflow_q + 32'(log_valid_q && !$past(log_valid_q))
                        == $past(overflow_q) + $past(uncorrectable));
 
   a_log_keeps_first :
-  assert property (log_valid_q && !log_clear |=> log_valid_q && log_q == $past(log_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   log_valid_q && !log_clear |=> log_valid_q && log_q == $past(log_q));
 
   for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind
     a_irq_for_every_kind :
-    assert property (count[kind] != '0 |=> irq_status_q[kind]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   count[kind] != '0 |=> irq_status_q[kind]);
   end
 
   a_overflow_needs_log :
