@@ -231,11 +231,37 @@ module zam_line_buffer
   // ERROR REPORTS
   // A bank is read at most once per cycle, by a pass or by a readout, so
   // every bank has its own report and no error of a cycle is lost.
-  logic [ZAM_WORDS-1:0] report;
-  logic [ZAM_WORDS-1:0] report_double;
+  logic      [ZAM_WORDS-1:0] report;
+  logic      [ZAM_WORDS-1:0] report_double;
+  logic      [ZAM_WORDS-1:0] readout_pick;
+  logic [ZAM_WORD_IDX_W-1:0] readout_bank;
+  zam_slot_t                 readout_line_slot;
+  zam_line_addr_t            readout_line;
 
   assign report = pass_single | pass_double | readout_single | readout_double;
   assign report_double = pass_double | readout_double;
+
+  // Readout reports share one tag lookup, made for the lowest bank with a
+  // double-bit error, because that is the report the log can take. A victim
+  // readout runs after its slot got the new tag.
+  assign readout_pick = (readout_double != '0) ? readout_double : readout_single;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Without a readout error the line address is not used.
+  zam_find_first #(
+      .N(ZAM_WORDS)
+  ) u_readout_pick (
+      .in_i   (readout_pick),
+      .index_o(readout_bank),
+      .found_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign readout_line_slot = readout_slot[readout_bank];
+  assign readout_line = {
+    readout_wait[readout_line_slot] ? victim_tag[readout_line_slot] : tag[readout_line_slot],
+    readout_line_slot[ZAM_SLOT_W-1:ZAM_WAY_W]
+  };
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -245,17 +271,8 @@ module zam_line_buffer
     end
   end
 
-  for (genvar word = 0; word < ZAM_WORDS; word++) begin : g_report
-    zam_slot_t      slot;
-    zam_line_addr_t readout_line;
-
-    // A victim readout runs after the slot got its new tag.
-    assign slot = readout_slot[word];
-    assign readout_line = {
-      readout_wait[slot] ? victim_tag[slot] : tag[slot], slot[ZAM_SLOT_W-1:ZAM_WAY_W]
-    };
-
-    always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
+    for (int word = 0; word < ZAM_WORDS; word++) begin
       if (report[word]) begin
         err_o[word] <= '{
             kind: report_double[word] ? ZAM_ERR_ECC_DOUBLE : ZAM_ERR_ECC_SINGLE,

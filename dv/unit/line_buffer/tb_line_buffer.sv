@@ -1084,9 +1084,12 @@ module tb_line_buffer;
     err_expect_t want[ZAM_WORDS];
     bit have[ZAM_WORDS];
     bit readout_double[ZAM_WORDS];
+    bit readout[ZAM_WORDS];
     int reports;
+    int pick;
     have = '{default: 1'b0};
     readout_double = '{default: 1'b0};
+    readout = '{default: 1'b0};
     while (pass_err_q.size() != 0 && pass_err_q[0].due < now) begin
       fail("pass error report missing");
       void'(pass_err_q.pop_front());
@@ -1108,8 +1111,18 @@ module tb_line_buffer;
       if (have[item.word]) fail($sformatf("model reads bank %0d twice", item.word));
       want[item.word] = item;
       have[item.word] = 1'b1;
+      readout[item.word] = 1'b1;
       readout_double[item.word] = item.kind == ZAM_ERR_ECC_DOUBLE;
     end
+
+    // Readout reports of a cycle carry the line of the lowest bank with a
+    // double-bit error, else of the lowest bank with any error.
+    pick = -1;
+    for (int bank = ZAM_WORDS - 1; bank >= 0; bank--) if (readout_double[bank]) pick = bank;
+    if (pick < 0) begin
+      for (int bank = ZAM_WORDS - 1; bank >= 0; bank--) if (readout[bank]) pick = bank;
+    end
+    for (int bank = 0; bank < ZAM_WORDS; bank++) if (readout[bank]) want[bank].line = want[pick].line;
 
     reports = 0;
     for (int bank = 0; bank < ZAM_WORDS; bank++) begin
