@@ -248,13 +248,13 @@ module zam_barrier
   localparam int unsigned MEMBER_IDX_W = $clog2(GROUP_W);
   localparam int unsigned GROUP_IDX_W = $clog2(GROUPS);
 
-  logic [GROUPS-1:0][     GROUP_W-1:0] group_request;
-  logic [GROUPS-1:0][     GROUP_W-1:0] member_grant;
-  logic [GROUPS-1:0][MEMBER_IDX_W-1:0] member_index;
-  logic [GROUPS-1:0]                   group_any;
-  logic [GROUPS-1:0]                   group_generation;
-  logic [GROUPS-1:0]                   group_grant;
-  logic [ GROUP_IDX_W-1:0]             group_index;
+  logic [     GROUPS-1:0][     GROUP_W-1:0] group_request;
+  logic [     GROUPS-1:0][     GROUP_W-1:0] member_grant;
+  logic [     GROUPS-1:0][MEMBER_IDX_W-1:0] member_index;
+  logic [     GROUPS-1:0]                   group_any;
+  logic [     GROUPS-1:0]                   group_generation;
+  logic [     GROUPS-1:0]                   group_grant;
+  logic [GROUP_IDX_W-1:0]                   group_index;
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     assign group_request[group] = release_request[GROUP_W*group+:GROUP_W];

@@ -47,15 +47,15 @@ module zam_lb_bank_sched
     input logic                 wake_starve_i,
 
     // BANK ARRAY
-    output logic      [ZAM_WORDS-1:0]                  rd_en_o,
-    output zam_slot_t [ZAM_WORDS-1:0]                  rd_slot_o,
-    input  logic      [ZAM_WORDS-1:0][ ZAM_WORD_W-1:0] rd_data_i,
-    input  logic      [ZAM_WORDS-1:0]                  rd_single_i,
-    input  logic      [ZAM_WORDS-1:0]                  rd_double_i,
-    output logic      [ZAM_WORDS-1:0]                  wr_en_o,
-    output zam_slot_t [ZAM_WORDS-1:0]                  wr_slot_o,
-    output logic      [ZAM_WORDS-1:0][ ZAM_WORD_W-1:0] wr_data_o,
-    output logic      [ZAM_WORDS-1:0][  ZAM_ECC_W-1:0] wr_flip_o,
+    output logic      [ZAM_WORDS-1:0]                 rd_en_o,
+    output zam_slot_t [ZAM_WORDS-1:0]                 rd_slot_o,
+    input  logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] rd_data_i,
+    input  logic      [ZAM_WORDS-1:0]                 rd_single_i,
+    input  logic      [ZAM_WORDS-1:0]                 rd_double_i,
+    output logic      [ZAM_WORDS-1:0]                 wr_en_o,
+    output zam_slot_t [ZAM_WORDS-1:0]                 wr_slot_o,
+    output logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] wr_data_o,
+    output logic      [ZAM_WORDS-1:0][ ZAM_ECC_W-1:0] wr_flip_o,
 
     // ECC ERRORS OF READOUT WORDS, IN THE CYCLE AFTER THE READ
     output logic      [ZAM_WORDS-1:0] readout_single_o,

@@ -41,7 +41,7 @@ module zam_lb_directory
     // STATE
     output zam_slot_state_e [ZAM_SLOTS-1:0]                 state_o,
     output zam_tag_t        [ZAM_SLOTS-1:0]                 tag_o,
-    output zam_tag_t        [ZAM_SLOTS-1:0]                 victim_tag_o,  // line being read out
+    output zam_tag_t        [ZAM_SLOTS-1:0]                 victim_tag_o,   // line being read out
     output logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_o,
     output logic            [ ZAM_SETS-1:0][ZAM_PLRU_W-1:0] plru_o,
     output logic            [ZAM_SLOTS-1:0]                 readout_wait_o,

@@ -205,7 +205,7 @@ module zam_lb_rmw
   end
 
   // DECODE STAGE
-  logic  [ZAM_WORD_IDX_W-1:0] decode_word    [2];
+  logic  [ZAM_WORD_IDX_W-1:0] decode_word   [2];
   pair_t                      decode_bank;
   logic  [               1:0] decode_single;
   logic  [               1:0] decode_double;
@@ -216,7 +216,7 @@ module zam_lb_rmw
   assign decode_half = {pair[1], 1'b1};
 
   for (genvar half = 0; half < 2; half++) begin : g_decode
-    assign decode_bank[half] = bank_data_i[decode_word[half]];
+    assign decode_bank[half]   = bank_data_i[decode_word[half]];
     assign decode_single[half] = bank_single_i[decode_word[half]];
     assign decode_double[half] = bank_double_i[decode_word[half]];
   end

@@ -18,9 +18,9 @@ module zam_lb_wake
     input zam_slot_t drain_slot_i,
 
     // PASSES FROM BANK READ TO WRITE STAGE
-    input logic [ZAM_SLOTS-1:0] in_flight_i,
-    input logic                 pass_valid_i,  // pass at the read stage
-    input zam_slot_t            pass_slot_i,
+    input logic      [ZAM_SLOTS-1:0] in_flight_i,
+    input logic                      pass_valid_i,  // pass at the read stage
+    input zam_slot_t                 pass_slot_i,
 
     // WAKE PORT
     output logic             wake_valid_o,

@@ -2,23 +2,23 @@
 module zam_line_buffer
   import zam_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Merge and barrier controls belong to other units.
-    input  zam_ctrl_t               ctrl_i,
+    input  zam_ctrl_t                               ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    inject_done_o,
-           zam_pass_if.line_buffer  pass,
-           zam_result_if.source     result,
-           zam_dir_if.directory     dir,
-           zam_bank_if.line_buffer  bank,
-           zam_bank_if.line_buffer  recall_bank,
-           zam_residency_if.sink    residency,
-           zam_watch_if.line_buffer watch,
-    output logic     [ZAM_WORDS-1:0] err_valid_o,  // one report per bank
-    output zam_err_t [ZAM_WORDS-1:0] err_o,
-    output zam_perf_t               perf_o
+    output logic                                    inject_done_o,
+           zam_pass_if.line_buffer                  pass,
+           zam_result_if.source                     result,
+           zam_dir_if.directory                     dir,
+           zam_bank_if.line_buffer                  bank,
+           zam_bank_if.line_buffer                  recall_bank,
+           zam_residency_if.sink                    residency,
+           zam_watch_if.line_buffer                 watch,
+    output logic                    [ZAM_WORDS-1:0] err_valid_o,    // one report per bank
+    output zam_err_t                [ZAM_WORDS-1:0] err_o,
+    output zam_perf_t                               perf_o
 );
 
   // DIRECTORY
@@ -74,23 +74,23 @@ module zam_line_buffer
   assign dir.poison = poison;
 
   // RMW PIPELINE
-  logic                                            wr_valid;
-  zam_slot_t                                       wr_slot;
-  logic      [ZAM_WORD_IDX_W-1:0]                  wr_word;
-  logic                                            wr_pair;
-  logic      [               1:0][ ZAM_WORD_W-1:0] wr_data;
-  logic      [     ZAM_ECC_W-1:0]                  wr_flip;
-  logic      [     ZAM_WORDS-1:0][ ZAM_WORD_W-1:0] rd_data;
-  logic      [     ZAM_WORDS-1:0]                  rd_single;
-  logic      [     ZAM_WORDS-1:0]                  rd_double;
-  logic      [     ZAM_WORDS-1:0][ZAM_CHECK_W-1:0] rd_syndrome;
-  logic                                            store_valid;
-  zam_slot_t                                       store_slot;
-  logic      [     ZAM_SLOTS-1:0]                  in_flight;
-  logic      [     ZAM_WORDS-1:0]                  pass_single;
-  logic      [     ZAM_WORDS-1:0]                  pass_double;
-  zam_line_addr_t                                  pass_line;
-  logic                                            passes;
+  logic                                                 wr_valid;
+  zam_slot_t                                            wr_slot;
+  logic           [ZAM_WORD_IDX_W-1:0]                  wr_word;
+  logic                                                 wr_pair;
+  logic           [               1:0][ ZAM_WORD_W-1:0] wr_data;
+  logic           [     ZAM_ECC_W-1:0]                  wr_flip;
+  logic           [     ZAM_WORDS-1:0][ ZAM_WORD_W-1:0] rd_data;
+  logic           [     ZAM_WORDS-1:0]                  rd_single;
+  logic           [     ZAM_WORDS-1:0]                  rd_double;
+  logic           [     ZAM_WORDS-1:0][ZAM_CHECK_W-1:0] rd_syndrome;
+  logic                                                 store_valid;
+  zam_slot_t                                            store_slot;
+  logic           [     ZAM_SLOTS-1:0]                  in_flight;
+  logic           [     ZAM_WORDS-1:0]                  pass_single;
+  logic           [     ZAM_WORDS-1:0]                  pass_double;
+  zam_line_addr_t                                       pass_line;
+  logic                                                 passes;
 
   zam_lb_rmw u_rmw (
       .clk_i             (clk_i),
@@ -231,12 +231,12 @@ module zam_line_buffer
   // ERROR REPORTS
   // A bank is read at most once per cycle, by a pass or by a readout, so
   // every bank has its own report and no error of a cycle is lost.
-  logic      [ZAM_WORDS-1:0] report;
-  logic      [ZAM_WORDS-1:0] report_double;
-  logic      [ZAM_WORDS-1:0] readout_pick;
-  logic [ZAM_WORD_IDX_W-1:0] readout_bank;
-  zam_slot_t                 readout_line_slot;
-  zam_line_addr_t            readout_line;
+  logic           [     ZAM_WORDS-1:0] report;
+  logic           [     ZAM_WORDS-1:0] report_double;
+  logic           [     ZAM_WORDS-1:0] readout_pick;
+  logic           [ZAM_WORD_IDX_W-1:0] readout_bank;
+  zam_slot_t                           readout_line_slot;
+  zam_line_addr_t                      readout_line;
 
   assign report = pass_single | pass_double | readout_single | readout_double;
   assign report_double = pass_double | readout_double;

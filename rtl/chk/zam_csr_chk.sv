@@ -115,33 +115,54 @@ module zam_csr_chk
   a_ecc_single_adds_all :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ecc_single_q < GUARD
-                   |=> ecc_single_q == $past(ecc_single_q) + $past(count[ZAM_ERR_ECC_SINGLE]));
+                   |=> ecc_single_q == $past(
+      ecc_single_q
+  ) + $past(
+      count[ZAM_ERR_ECC_SINGLE]
+  ));
 
   a_illegal_adds_all :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   illegal_q < GUARD
-                   |=> illegal_q == $past(illegal_q) + $past(count[ZAM_ERR_ILLEGAL]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_q < GUARD |=> illegal_q == $past(
+      illegal_q
+  ) + $past(
+      count[ZAM_ERR_ILLEGAL]
+  ));
 
   a_barrier_adds_all :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    barrier_err_q < GUARD
-                   |=> barrier_err_q == $past(barrier_err_q) + $past(count[ZAM_ERR_BARRIER]));
+                   |=> barrier_err_q == $past(
+      barrier_err_q
+  ) + $past(
+      count[ZAM_ERR_BARRIER]
+  ));
 
   a_watch_full_adds_all :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    watch_full_q < GUARD
-                   |=> watch_full_q == $past(watch_full_q) + $past(count[ZAM_ERR_WATCH_FULL]));
+                   |=> watch_full_q == $past(
+      watch_full_q
+  ) + $past(
+      count[ZAM_ERR_WATCH_FULL]
+  ));
 
   // An uncorrectable error either fills the empty log or adds to the overflow.
   a_uncorrectable_all_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !log_clear && overflow_q < GUARD
-                   |=> overflow_q + 32'(log_valid_q && !$past(log_valid_q))
-                       == $past(overflow_q) + $past(uncorrectable));
+                   |=> overflow_q + 32'(log_valid_q && !$past(
+      log_valid_q
+  )) == $past(
+      overflow_q
+  ) + $past(
+      uncorrectable
+  ));
 
   a_log_keeps_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   log_valid_q && !log_clear |=> log_valid_q && log_q == $past(log_q));
+                   log_valid_q && !log_clear |=> log_valid_q && log_q == $past(
+      log_q
+  ));
 
   for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind
     a_irq_for_every_kind :
