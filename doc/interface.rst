@@ -477,7 +477,9 @@ The error log keeps the first uncorrectable error (ECC double or poison) with it
 A line read out for write-back, after an eviction or for a recall, is checked like an operand:
 
 * a single-bit error is corrected in the written-back data and counted in ``CNT_ECC_SINGLE``;
-* a double-bit error marks that beat poisoned in the write-back, and it is logged with the address of the line read out, counted and raises ``IRQ_STATUS.ECC_DOUBLE``, as for an operation.
+* a double-bit error marks that beat poisoned in the write-back, and it is logged, counted and raises ``IRQ_STATUS.ECC_DOUBLE``, as for an operation.
+
+The logged line address is that of the recalled line for a recall readout. For a victim readout it is zero, because the slot already belongs to the new line when the victim is read out.
 
 Data of a poisoned beat is written back as it was stored.
 

@@ -41,7 +41,6 @@ module zam_lb_directory
     // STATE
     output zam_slot_state_e [ZAM_SLOTS-1:0]                 state_o,
     output zam_tag_t        [ZAM_SLOTS-1:0]                 tag_o,
-    output zam_tag_t        [ZAM_SLOTS-1:0]                 victim_tag_o,   // line being read out
     output logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_o,
     output logic            [ ZAM_SETS-1:0][ZAM_PLRU_W-1:0] plru_o,
     output logic            [ZAM_SLOTS-1:0]                 readout_wait_o,
@@ -54,7 +53,6 @@ module zam_lb_directory
   zam_slot_state_e [ZAM_SLOTS-1:0]                 state_q;
   zam_slot_state_e [ZAM_SLOTS-1:0]                 state_d;
   zam_tag_t        [ZAM_SLOTS-1:0]                 tag_q;
-  zam_tag_t        [ZAM_SLOTS-1:0]                 victim_tag_q;
   logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_q;
   logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_d;
   logic            [ZAM_SLOTS-1:0]                 readout_wait_q;
@@ -172,15 +170,6 @@ module zam_lb_directory
     end
   end
 
-  // VICTIM TAGS
-  // The old tag of a slot taken over by an allocation is kept until its
-  // readout is done, so that an error found in the readout logs the victim.
-  always_ff @(posedge clk_i) begin
-    if (alloc_valid_i && state_q[alloc_slot_i] != ZAM_SLOT_INVALID) begin
-      victim_tag_q[alloc_slot_i] <= tag_q[alloc_slot_i];
-    end
-  end
-
   // PLRU
   // An allocation and an issue can touch one set in the same cycle; the issue
   // is applied last.
@@ -207,7 +196,6 @@ module zam_lb_directory
   // OUTPUTS
   assign state_o = state_q;
   assign tag_o = tag_q;
-  assign victim_tag_o = victim_tag_q;
   assign poison_o = poison_q;
   assign plru_o = plru_q;
   assign readout_wait_o = readout_wait_q;

@@ -24,7 +24,6 @@ module zam_line_buffer
   // DIRECTORY
   logic [ZAM_SLOTS-1:0][ZAM_BEATS-1:0] poison;
   zam_tag_t [ZAM_SLOTS-1:0] tag;
-  zam_tag_t [ZAM_SLOTS-1:0] victim_tag;
   logic [ZAM_SLOTS-1:0] readout_wait;
   logic evict_valid;
   zam_slot_t evict_slot;
@@ -62,7 +61,6 @@ module zam_line_buffer
       .ecc_poison_beats_i  (ecc_poison_beats),
       .state_o             (dir.state),
       .tag_o               (tag),
-      .victim_tag_o        (victim_tag),
       .poison_o            (poison),
       .plru_o              (dir.plru),
       .readout_wait_o      (readout_wait),
@@ -243,7 +241,7 @@ module zam_line_buffer
 
   // Readout reports share one tag lookup, made for the lowest bank with a
   // double-bit error, because that is the report the log can take. A victim
-  // readout runs after its slot got the new tag.
+  // readout runs after its slot got the new tag, so it reports address zero.
   assign readout_pick = (readout_double != '0) ? readout_double : readout_single;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -258,10 +256,8 @@ module zam_line_buffer
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign readout_line_slot = readout_slot[readout_bank];
-  assign readout_line = {
-    readout_wait[readout_line_slot] ? victim_tag[readout_line_slot] : tag[readout_line_slot],
-    readout_line_slot[ZAM_SLOT_W-1:ZAM_WAY_W]
-  };
+  assign readout_line = readout_wait[readout_line_slot] ? '0
+      : {tag[readout_line_slot], readout_line_slot[ZAM_SLOT_W-1:ZAM_WAY_W]};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -84,7 +84,6 @@ module tb_line_buffer;
   // SLOT MODEL
   zam_slot_state_e m_state[ZAM_SLOTS];
   zam_line_addr_t m_line[ZAM_SLOTS];
-  zam_line_addr_t m_victim_line[ZAM_SLOTS];  // line being read out after an allocation
   logic [63:0] m_mem[ZAM_SLOTS][ZAM_WORDS];
   logic [71:0] m_flip[ZAM_SLOTS][ZAM_WORDS];  // corruption of the stored code word
   int m_last_issue[ZAM_SLOTS][ZAM_WORDS];
@@ -1069,10 +1068,11 @@ module tb_line_buffer;
     end
   endtask
 
-  // Every corrupted word read out is reported, with the line it belongs to.
-  task automatic expect_readout_error(int slot, int word);
+  // Every corrupted word read out is reported. A victim readout has no line
+  // address any more.
+  task automatic expect_readout_error(int slot, int word, bit victim);
     zam_line_addr_t line;
-    line = m_readout_wait[slot] ? m_victim_line[slot] : m_line[slot];
+    line = victim ? '0 : m_line[slot];
     if (flip_weight(m_flip[slot][word]) >= 2) begin
       readout_err_q.push_back('{now + 2, ZAM_ERR_ECC_DOUBLE, word, line});
     end else if (flip_weight(m_flip[slot][word]) == 1) begin
@@ -1181,7 +1181,7 @@ module tb_line_buffer;
           slot = int'(recall_if.read_slot[word]);
           recall_exp_q[word].push_back('{now + 2, zam_slot_t'(slot), stored_view(slot, word),
                                        flip_weight(m_flip[slot][word]) >= 2});
-          expect_readout_error(slot, word);
+          expect_readout_error(slot, word, 1'b0);
           foreach (recall_jobs[index]) begin
             if (recall_jobs[index].slot == slot && recall_jobs[index].phase == 2) begin
               recall_jobs[index].read_left[word] = 1'b0;
@@ -1204,7 +1204,7 @@ module tb_line_buffer;
           slot = int'(bank_if.read_slot[word]);
           readout_exp_q[word].push_back('{now + 2, zam_slot_t'(slot), stored_view(slot, word),
                                         flip_weight(m_flip[slot][word]) >= 2});
-          expect_readout_error(slot, word);
+          expect_readout_error(slot, word, 1'b1);
           void'(readout_q[word].pop_front());
           read_wait[word] = 0;
         end else begin
@@ -1293,7 +1293,6 @@ module tb_line_buffer;
       if (m_state[slot] != ZAM_SLOT_INVALID) begin
         m_pending[slot] = 1'b1;
         m_pending_recall[slot] = 1'b0;
-        m_victim_line[slot] = m_line[slot];
       end
       m_readout_wait[slot] = m_state[slot] != ZAM_SLOT_INVALID;
       m_state[slot] = ZAM_SLOT_NEED_FILL;
