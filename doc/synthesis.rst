@@ -236,6 +236,93 @@ Cell names are lost inside a flat netlist, so we also ran ``syn/synth.sh build/s
 
 The barrier release arbiter and the MSHR pick mask pass with 863 ps and 1,156 ps in the hierarchical run. Their depth in the flat netlist comes from how abc mapped it, so they are to be checked again once the three cones are fixed.
 
+Unit runs
+=========
+
+The line buffer, the watch table, the barrier engine and the register block were also run alone, each from the same config and SDC:
+
+.. code-block:: sh
+
+   syn/synth.sh build/synth-lb DESIGN_NAME=zam_line_buffer SYNTH_SLANG_ARGS=--allow-toplevel-iface-ports
+
+slang refuses a top module with interface ports unless ``--allow-toplevel-iface-ports`` is given. Every modport signal then becomes a port with the 30 % input or output delay of the SDC, so a path that starts or ends at another unit is tighter here than inside ``zam_top``. ``zam_csr`` was run with ``VERILOG_TOP_PARAMS="ERR_SOURCES 12 PERF_SOURCES 4"``, the values ``zam_top`` uses.
+
+"Before" is the RTL of the full-block run above, "after" the RTL with the changes described below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 12 14 40
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Register to register (ps)
+     - Worst path
+   * - ``zam_line_buffer``, before
+     - 75,359
+     - -371.5
+     - 578.1
+     - ``pass.pass`` to ``watch.wake_reason`` (input to output, 26 cells)
+   * - ``zam_line_buffer``, after
+     - 85,874
+     - -21.6
+     - 384.6
+     - ``dir.lookup_line_addr`` to ``dir.lookup_slot`` (input to output, 18 cells)
+   * - ``zam_watch_table``, after
+     - 16,493
+     - 618.4
+     - 999.8
+     - ``rst_ni`` to ``err_valid_o`` (input to output, 5 cells)
+   * - ``zam_barrier``, before
+     - 16,070
+     - 297.5
+     - 327.3
+     - ``ctrl_i`` (barrier clear) to ``u_release_arb.mask_q``
+   * - ``zam_barrier``, after
+     - 13,370
+     - 467.0
+     - 467.0
+     - update-stage barrier ID to ``pending_q``
+   * - ``zam_csr``, twelve error sources, before
+     - 5,806
+     - -549.2
+     - 1,074.2
+     - ``err_i`` to ``ecc_single_q`` (42 cells)
+   * - ``zam_csr``, twelve error sources, after
+     - 5,045
+     - 581.7
+     - 1,179.6
+     - ``err_i`` to ``illegal_q`` (21 cells)
+
+The changes behind these figures:
+
+- Pass to wake. ``u_wake`` picks the slot of the next leave wake one cycle ahead into ``leave_slot_q``, so the in-flight vector and the 128-slot priority encoder end at a register. In the wake cycle only a compare of the new pass slot with ``leave_slot_q`` is left in front of the watch table, which holds the wake back for a pass issued to that slot in the same cycle. The worst path into ``leave_slot_q`` has 281.8 ps of slack.
+- Barrier release. The 256-wide round-robin arbiter is now two levels of 16, a group arbiter and one member arbiter per group, each with its own pointer. The worst path from the clear input to an arbiter pointer went from 297.5 ps to 561.5 ps of slack. Releases still wait at most as long as before, because a completion is seen by the arbiter in the same cycle as before.
+- Error reports. The line buffer now has one report per word bank, so ``zam_csr`` takes twelve error sources instead of five. The register block counted each kind by indexing the count with the reported kind, which chained one adder per source. It now adds up one match bit per source and kind, which maps to an adder tree. The "before" row of ``zam_csr`` has the old counting with twelve sources.
+
+The forwarding loop runs from the execute result register (``u_rmw.new_q`` of stage 3) through the one-hot select in ``u_forward`` and ``u_int_alu`` back to the same register. It is one AND-OR level, the 64-bit carry-select add or the compare, and the class select of the ALU, so one select deeper than an add and a 2:1 mux. We measured it with an OpenSTA query from those registers to themselves on the netlists above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Path
+     - Slack (ps)
+     - Cells
+   * - stage 3 result to stage 3 result, before
+     - 866.3
+     - 24
+   * - stage 3 result to stage 3 result, after
+     - 741.1
+     - 30
+   * - write-stage word (FP forward) to stage 3 result, after
+     - 712.9
+     - 31
+
+The loop RTL did not change between the two runs, so the difference is in how abc mapped it. The loop has enough slack at WC, so we left its depth as it is.
+
+In the line buffer the worst path is now the directory lookup, a path from input to output that did not change either and had 48.8 ps of slack in the run before. The worst path between registers runs from the bank macros through the SECDED decode and the readout tag lookup into ``err_o`` (33 cells). The one-per-bank reports and that lookup add about 10,500 cells.
+
 Not run
 =======
 

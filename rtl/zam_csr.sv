@@ -281,17 +281,24 @@ module zam_csr
   // empty, and every other uncorrectable error counts as an overflow.
   assign log_clear = write && (select_q == REG_ERRLOG_CLEAR) && pstrb_i[0] && pwdata_i[0];
 
+  // Each kind is counted as a sum of match bits, which maps to an adder
+  // tree. Indexing the count by the reported kind chained one adder per source.
+  logic [IRQ_BITS-1:0][ERR_SOURCES-1:0] kind_hit;
+
   always_comb begin
-    irq_set       = '0;
-    uncorrectable = '0;
+    for (int kind = 0; kind < IRQ_BITS; kind++) begin
+      for (int source = 0; source < ERR_SOURCES; source++) begin
+        kind_hit[kind][source] = err_valid_i[source] && int'(err_i[source].kind) == kind;
+      end
+    end
     for (int kind = 0; kind < IRQ_BITS; kind++) begin
       kind_count[kind] = '0;
+      for (int source = 0; source < ERR_SOURCES; source++) begin
+        kind_count[kind] = kind_count[kind] + ERR_INC_W'(kind_hit[kind][source]);
+      end
+      irq_set[kind] = |kind_hit[kind];
     end
     for (int source = 0; source < ERR_SOURCES; source++) begin
-      if (err_valid_i[source] && int'(err_i[source].kind) < IRQ_BITS) begin
-        irq_set[err_i[source].kind] = 1'b1;
-        kind_count[err_i[source].kind] = kind_count[err_i[source].kind] + ERR_INC_W'(1);
-      end
       uncorrectable[source] = err_valid_i[source]
           && (err_i[source].kind == ZAM_ERR_ECC_DOUBLE || err_i[source].kind == ZAM_ERR_POISON);
     end
