@@ -9,7 +9,7 @@ build=$(cd "$build/barrier" && pwd)
 export TMPDIR=/tmp
 cd "$root"
 
-verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert -j 3 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique \
   --top-module tb_barrier -Mdir "$build/obj" \
   "$root/rtl/zam_pkg.sv" \

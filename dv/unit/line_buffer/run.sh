@@ -92,7 +92,7 @@ record "yosys elab zam_line_buffer" $?
 record "yosys no latches" $?
 
 # PIPELINE TEST
-if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 \
+if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 3 \
   -Wno-fatal --top-module tb_line_buffer --Mdir "$build/obj" \
   "${rtl[@]}" "${models[@]}" "${chk[@]}" "${tb[@]}" >"$build/build.log" 2>&1; then
   for seed in $seeds; do
