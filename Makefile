@@ -9,7 +9,7 @@ MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
 UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv/run_tests.sh
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test mutants model synth clean
+.PHONY: all ci lint elab test mutants formal model synth clean
 
 all: ci
 
@@ -44,6 +44,11 @@ test:
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	bash dv/mutants/run.sh $(BUILD)/mutants $$(cat dv/mutants/ci_units.txt)
+
+# FORMAL PROOFS
+formal:
+	@mkdir -p $(BUILD)/formal
+	bash dv/formal/run.sh $(BUILD)/formal
 
 # PROTOCOL MODEL, OUTSIDE CI
 model:

@@ -15,3 +15,6 @@ rtl/chk/zam_watch_table_chk.sv
 rtl/chk/zam_response_chk.sv
 rtl/chk/zam_csr_chk.sv
 rtl/chk/zam_top_chk.sv
+rtl/chk/zam_barrier_release_chk.sv
+rtl/chk/zam_recall_answer_chk.sv
+rtl/chk/zam_watch_wake_chk.sv

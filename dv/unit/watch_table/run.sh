@@ -19,6 +19,7 @@ verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   "$root/rtl/zam_watch_table.sv" \
   -f "$root/rtl/lib/zam_lib_chk.f" \
   "$root/rtl/chk/zam_watch_table_chk.sv" \
+  "$root/rtl/chk/zam_watch_wake_chk.sv" \
   "$root/dv/unit/watch_table/tb_watch_table.sv" >"$build/build.log" 2>&1 || {
   cat "$build/build.log"
   echo "0 passed, 1 failed"

@@ -1,0 +1,83 @@
+#!/bin/bash
+# Runs every proof in this folder, two at a time, into the build folder given as $1.
+set -u
+
+build=${1:?usage: run.sh BUILD_DIR}
+here=$(cd "$(dirname "$0")" && pwd)
+limit=${ZAM_FORMAL_TIMEOUT:-420}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+export TMPDIR=/tmp
+
+# TOOLS
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "FAIL formal: $tool not found"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+# PROOFS
+mapfile -t proofs < <(cd "$here" && ls *.sby | sed 's/\.sby$//')
+if [ "${#proofs[@]}" -eq 0 ]; then
+  echo "FAIL formal: no proofs found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+run_one() {
+  local name=$1
+  cd "$here" && timeout "$limit" sby -f -d "$build/$name" "$name.sby" >"$build/$name.log" 2>&1
+  echo $? >"$build/$name.rc"
+}
+
+running=0
+for name in "${proofs[@]}"; do
+  rm -f "$build/$name.rc"
+  run_one "$name" &
+  running=$((running + 1))
+  if [ "$running" -ge 2 ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# REPORT
+# Only a PASS from sby with exit 0 counts. A time-out, an error or an
+# undecided proof is a failure.
+report=$build/report.txt
+passed=0
+failed=0
+printf '%-18s %-16s %-8s %-24s %s\n' proof engine result depth seconds >"$report"
+for name in "${proofs[@]}"; do
+  sby_file=$here/$name.sby
+  engine=$(awk '/^\[engines\]/ {getline; print; exit}' "$sby_file")
+  depth=$(awk '$1 == "depth" {print $2}' "$sby_file")
+  rc=$(cat "$build/$name.rc" 2>/dev/null || echo missing)
+  status=$(awk '{print $1; exit}' "$build/$name/status" 2>/dev/null || true)
+  seconds=$(grep -oE 'Elapsed clock time \[H:MM:SS \(secs\)\]: [0-9:]+ \(([0-9]+)\)' "$build/$name.log" \
+    | grep -oE '\([0-9]+\)' | tr -d '()' | tail -1)
+  kind=bounded
+  if grep -q 'successful proof by k-induction' "$build/$name.log"; then
+    kind="k-induction, k=$depth"
+  elif grep -q 'successful proof by PDR' "$build/$name.log"; then
+    kind=unbounded
+  fi
+  [ "$rc" = 124 ] && status=TIMEOUT
+  [ -z "$status" ] && status=ERROR
+  if [ "$rc" = 0 ] && [ "$status" = PASS ] && [ "$kind" != bounded ]; then
+    passed=$((passed + 1))
+    echo "PASS $name ($kind, ${seconds:-?} s)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name: $status (exit $rc), see $build/$name.log"
+    grep -E 'failed assertion|ERROR|error:' "$build/$name.log" | head -5
+  fi
+  printf '%-18s %-16s %-8s %-24s %s\n' "$name" "$engine" "$status" "$kind" "${seconds:-?}" >>"$report"
+done
+
+cat "$report"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
