@@ -5,22 +5,22 @@ module zam_barrier_fv
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     arrive_valid,
-    input zam_bar_req_t             arrive_req,
-    input logic                     response_ready,
-    input logic                     release_ready,
-    input logic                     clear,
-    input logic [ZAM_BARRIER_W-1:0] clear_id
+    input logic                             arrive_valid,
+    input zam_bar_req_t                     arrive_req,
+    input logic                             response_ready,
+    input logic                             release_ready,
+    input logic                             clear,
+    input logic         [ZAM_BARRIER_W-1:0] clear_id
 );
 
   // DEVICE UNDER PROOF
-  zam_bar_if        arrive ();
+  zam_bar_if arrive ();
   zam_direct_rsp_if response ();
-  zam_evt_if        release_evt ();
-  zam_ctrl_t        ctrl;
-  logic             err_valid;
-  zam_err_t         err;
-  logic             release_pulse;
+  zam_evt_if release_evt ();
+  zam_ctrl_t ctrl;
+  logic      err_valid;
+  zam_err_t  err;
+  logic      release_pulse;
 
   assign arrive.valid = arrive_valid;
   assign arrive.req = arrive_req;

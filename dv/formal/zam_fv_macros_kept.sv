@@ -17,7 +17,7 @@ module fakeregfile_128x64 (
   logic [ 6:0] kept_address;
   logic [63:0] kept_row;
   logic [63:0] read_q;
-  (* anyseq *) logic [63:0] any_data;
+  (* anyseq *)logic [63:0] any_data;
 
   always_ff @(posedge wclk) begin
     kept_address <= kept_address;

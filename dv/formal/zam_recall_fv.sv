@@ -11,21 +11,21 @@ module zam_recall_fv
     input logic           rcs_ready,
 
     // LINE BUFFER AND TRACKER
-    input zam_slot_state_e [ZAM_SLOTS-1:0]                              dir_state,
-    input zam_tag_t        [ZAM_SLOTS-1:0]                              dir_tag,
-    input logic            [ZAM_SLOTS-1:0][ZAM_BEATS-1:0]               dir_poison,
-    input logic            [ZAM_SETS-1:0][ZAM_PLRU_W-1:0]               dir_plru,
-    input logic                                                         alloc_valid,
-    input zam_slot_t                                                    alloc_slot,
-    input logic            [ZAM_SLOTS-1:0]                              inflight_zero,
-    input logic            [ZAM_SLOTS-1:0]                              first_pass_owed,
-    input logic            [ZAM_SLOTS-1:0]                              slot_busy,
-    input logic            [ZAM_WORDS-1:0]                              bank_fill_ready,
-    input logic            [ZAM_WORDS-1:0]                              bank_read_ready,
-    input logic            [ZAM_WORDS-1:0]                              bank_data_valid,
-    input zam_slot_t       [ZAM_WORDS-1:0]                              bank_data_slot,
-    input logic            [ZAM_WORDS-1:0][ZAM_WORD_W-1:0]              bank_data,
-    input logic            [ZAM_WORDS-1:0]                              bank_data_poison,
+    input zam_slot_state_e [ZAM_SLOTS-1:0]                 dir_state,
+    input zam_tag_t        [ZAM_SLOTS-1:0]                 dir_tag,
+    input logic            [ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] dir_poison,
+    input logic            [ ZAM_SETS-1:0][ZAM_PLRU_W-1:0] dir_plru,
+    input logic                                            alloc_valid,
+    input zam_slot_t                                       alloc_slot,
+    input logic            [ZAM_SLOTS-1:0]                 inflight_zero,
+    input logic            [ZAM_SLOTS-1:0]                 first_pass_owed,
+    input logic            [ZAM_SLOTS-1:0]                 slot_busy,
+    input logic            [ZAM_WORDS-1:0]                 bank_fill_ready,
+    input logic            [ZAM_WORDS-1:0]                 bank_read_ready,
+    input logic            [ZAM_WORDS-1:0]                 bank_data_valid,
+    input zam_slot_t       [ZAM_WORDS-1:0]                 bank_data_slot,
+    input logic            [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] bank_data,
+    input logic            [ZAM_WORDS-1:0]                 bank_data_poison,
 
     // FILL ENGINE
     input logic           recall_wb_ready,
@@ -38,34 +38,34 @@ module zam_recall_fv
 );
 
   // DEVICE UNDER PROOF
-  zam_dir_if       dir ();
-  zam_bank_if      recall_bank ();
+  zam_dir_if dir ();
+  zam_bank_if recall_bank ();
   zam_residency_if residency ();
 
-  assign dir.state              = dir_state;
-  assign dir.tag                = dir_tag;
-  assign dir.poison             = dir_poison;
-  assign dir.plru               = dir_plru;
-  assign recall_bank.fill_ready = bank_fill_ready;
-  assign recall_bank.read_ready = bank_read_ready;
-  assign recall_bank.data_valid = bank_data_valid;
-  assign recall_bank.data_slot  = bank_data_slot;
-  assign recall_bank.data       = bank_data;
+  assign dir.state               = dir_state;
+  assign dir.tag                 = dir_tag;
+  assign dir.poison              = dir_poison;
+  assign dir.plru                = dir_plru;
+  assign recall_bank.fill_ready  = bank_fill_ready;
+  assign recall_bank.read_ready  = bank_read_ready;
+  assign recall_bank.data_valid  = bank_data_valid;
+  assign recall_bank.data_slot   = bank_data_slot;
+  assign recall_bank.data        = bank_data;
   assign recall_bank.data_poison = bank_data_poison;
 
-  logic                                            rcq_ready;
-  logic                                            rcs_valid;
-  zam_line_addr_t                                  rcs_addr;
-  logic                                            rcs_status;
-  logic           [  ZAM_SLOTS-1:0]                recall_block;
-  logic           [ZAM_RECALLS-1:0]                block_valid;
-  zam_line_addr_t [ZAM_RECALLS-1:0]                block_addr;
-  logic                                            recall_wb_valid;
-  zam_line_addr_t                                  recall_wb_line_addr;
+  logic                                             rcq_ready;
+  logic                                             rcs_valid;
+  zam_line_addr_t                                   rcs_addr;
+  logic                                             rcs_status;
+  logic           [  ZAM_SLOTS-1:0]                 recall_block;
+  logic           [ZAM_RECALLS-1:0]                 block_valid;
+  zam_line_addr_t [ZAM_RECALLS-1:0]                 block_addr;
+  logic                                             recall_wb_valid;
+  zam_line_addr_t                                   recall_wb_line_addr;
   logic           [  ZAM_WORDS-1:0][ZAM_WORD_W-1:0] recall_wb_data;
-  logic           [  ZAM_BEATS-1:0]                recall_wb_poison;
-  zam_line_addr_t                                  wb_lookup_addr;
-  logic                                            perf_recall;
+  logic           [  ZAM_BEATS-1:0]                 recall_wb_poison;
+  zam_line_addr_t                                   wb_lookup_addr;
+  logic                                             perf_recall;
 
   zam_recall_engine u_dut (
       .clk_i                (clk_i),
@@ -177,7 +177,8 @@ module zam_recall_fv
     if (rst_ni) begin
       h_holding_open : assert ((holding == '0) || open_q || recall_taken);
       h_ready_free : assert (rcq_ready == (u_dut.entry_free != '0));
-      h_answer_entry : assert (!u_dut.rcs_valid_q
+      h_answer_entry :
+      assert (!u_dut.rcs_valid_q
           || (u_dut.state_q[u_dut.rcs_entry_q] == LAST_STATE
           && u_dut.rcs_addr_q == u_dut.addr_q[u_dut.rcs_entry_q]));
       h_state_legal : assert (state_legal == '1);

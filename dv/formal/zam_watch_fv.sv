@@ -17,11 +17,11 @@ module zam_watch_fv
 
   // DEVICE UNDER PROOF
   zam_watch_if watch ();
-  zam_free_if  free ();
-  zam_evt_if   wake ();
-  logic        err_valid;
-  zam_err_t    err;
-  logic        wake_pulse;
+  zam_free_if free ();
+  zam_evt_if wake ();
+  logic     err_valid;
+  zam_err_t err;
+  logic     wake_pulse;
 
   assign watch.arm_valid   = arm_valid;
   assign watch.arm         = arm;
@@ -32,7 +32,12 @@ module zam_watch_fv
   assign free.entry        = free_entry;
   assign wake.ready        = wake_ready;
 
-  zam_watch_table u_dut (
+  // The queue helpers below are written for three rows.
+  localparam int unsigned QUEUE_DEPTH = 3;
+
+  zam_watch_table #(
+      .OUT_DEPTH(QUEUE_DEPTH)
+  ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .watch      (watch),
@@ -108,7 +113,8 @@ module zam_watch_fv
   always_comb begin
     if (rst_ni) begin
       a_wake_owed : assert (!tracked_wake || (live_q && marked_q && accepted_q));
-      a_wake_fields : assert (!tracked_wake || (wake.evt.src_id == arm_q.src_id
+      a_wake_fields :
+      assert (!tracked_wake || (wake.evt.src_id == arm_q.src_id
           && wake.evt.txn_id == arm_q.txn_id && wake.evt.line_addr == arm_q.line_addr));
       a_wake_reason : assert (!tracked_wake || wake.evt.reason == reason_q);
     end
@@ -121,18 +127,16 @@ module zam_watch_fv
   // from the top bit down.
   localparam int unsigned ROW_W = $bits(zam_line_addr_t) + ZAM_SRC_W + ZAM_TXN_W;
   localparam int unsigned ITEM_W = ZAM_WATCH_W + $bits(zam_wake_reason_e) + ROW_W;
-  localparam int unsigned QUEUE_DEPTH = 3;
-
-  logic [ROW_W-1:0]        tracked_row;
-  logic [ITEM_W-1:0]       tracked_item;
-  logic                    read_copy;
-  logic                    read_good;
-  logic [QUEUE_DEPTH-1:0]  queue_copy;
-  logic [QUEUE_DEPTH-1:0]  queue_good;
-  logic [2:0]              copies;
-  logic [1:0]              read_pointer;
-  logic [1:0]              write_pointer;
-  logic [1:0]              count;
+  logic [      ROW_W-1:0] tracked_row;
+  logic [     ITEM_W-1:0] tracked_item;
+  logic                   read_copy;
+  logic                   read_good;
+  logic [QUEUE_DEPTH-1:0] queue_copy;
+  logic [QUEUE_DEPTH-1:0] queue_good;
+  logic [            2:0] copies;
+  logic [            1:0] read_pointer;
+  logic [            1:0] write_pointer;
+  logic [            1:0] count;
 
   assign tracked_row = {arm_q.line_addr, arm_q.src_id, arm_q.txn_id};
   assign tracked_item = {tracked, reason_q, tracked_row};
@@ -141,8 +145,7 @@ module zam_watch_fv
   assign count = u_dut.u_out_queue.count_q;
 
   assign read_copy = u_dut.read_valid_q && (u_dut.read_index_q == tracked);
-  assign read_good = u_dut.read_reason_q == reason_q
-      && u_dut.u_row_ram.rd_data_o == tracked_row;
+  assign read_good = u_dut.read_reason_q == reason_q && u_dut.u_row_ram.rd_data_o == tracked_row;
 
   for (genvar row = 0; row < QUEUE_DEPTH; row++) begin : g_queue
     logic [1:0] offset;
@@ -157,14 +160,16 @@ module zam_watch_fv
 
   always_comb begin
     if (rst_ni) begin
-      h_queue_shape : assert (count <= 2'(QUEUE_DEPTH) && read_pointer < 2'(QUEUE_DEPTH)
+      h_queue_shape :
+      assert (count <= 2'(QUEUE_DEPTH) && read_pointer < 2'(QUEUE_DEPTH)
           && write_pointer < 2'(QUEUE_DEPTH)
           && u_dut.u_out_queue.full_q == (count == 2'(QUEUE_DEPTH))
           && u_dut.u_out_queue.empty_q == (count == '0)
           && 32'(write_pointer) == (32'(read_pointer) + 32'(count)) % QUEUE_DEPTH);
       h_credit : assert (32'(u_dut.credit_q) + 32'(u_dut.read_valid_q) + 32'(count) == QUEUE_DEPTH);
       h_live_valid : assert (live_q == u_dut.valid_q[tracked]);
-      h_live_flags : assert (!live_q || (u_dut.pending_q[tracked] == marked_q
+      h_live_flags :
+      assert (!live_q || (u_dut.pending_q[tracked] == marked_q
           && u_dut.accepted_q[tracked] == accepted_q
           && u_dut.slot_q[tracked] == arm_q.slot && u_dut.entry_q[tracked] == arm_q.entry
           && u_dut.u_row_ram.g_column[0].g_128.u_macro.kept_row == 64'(tracked_row)));

@@ -20,14 +20,14 @@ module zam_barrier_release_chk
   // A clear drops what is owed except a release already offered, which still
   // leaves. The barrier can complete the same generation again before that
   // stale release is taken, so two releases of one generation can be owed.
-  logic [1:0][ZAM_BARRIERS-1:0][1:0] owed_q;
-  logic [1:0][ZAM_BARRIERS-1:0][1:0] owed_d;
-  logic      [ZAM_BARRIERS-1:0]      older_q;
-  logic      [ZAM_BARRIERS-1:0]      older_d;
-  logic                              release_taken;
-  logic                              offered_cleared;
+  logic [             1:0][ZAM_BARRIERS-1:0][1:0] owed_q;
+  logic [             1:0][ZAM_BARRIERS-1:0][1:0] owed_d;
+  logic [ZAM_BARRIERS-1:0]                        older_q;
+  logic [ZAM_BARRIERS-1:0]                        older_d;
+  logic                                           release_taken;
+  logic                                           offered_cleared;
 
-  assign release_taken = release_valid && release_ready;
+  assign release_taken   = release_valid && release_ready;
   assign offered_cleared = release_valid && !release_ready && (release_barrier == clear_id);
 
   always_comb begin

@@ -5,14 +5,14 @@ module zam_recall_answer_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                 rcq_valid,
-    input logic                                 rcq_ready,
-    input zam_line_addr_t                       rcq_addr,
-    input logic                                 rcs_valid,
-    input logic                                 rcs_ready,
-    input zam_line_addr_t                       rcs_addr,
-    input logic           [ZAM_RECALLS-1:0]     block_valid,
-    input zam_line_addr_t [ZAM_RECALLS-1:0]     block_addr
+    input logic                             rcq_valid,
+    input logic                             rcq_ready,
+    input zam_line_addr_t                   rcq_addr,
+    input logic                             rcs_valid,
+    input logic                             rcs_ready,
+    input zam_line_addr_t                   rcs_addr,
+    input logic           [ZAM_RECALLS-1:0] block_valid,
+    input zam_line_addr_t [ZAM_RECALLS-1:0] block_addr
 );
 
   // OPEN RECALLS

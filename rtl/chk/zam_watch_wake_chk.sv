@@ -5,21 +5,21 @@ module zam_watch_wake_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                   arm_taken,
-    input logic [ZAM_WATCH_W-1:0] arm_index,
-    input zam_watch_arm_t         arm,
-    input logic                   wake_valid,
-    input zam_slot_t              wake_slot,
-    input zam_wake_reason_e       wake_reason,
-    input logic                   free_valid,
-    input zam_entry_t             free_entry,
-    input logic                   evt_valid,
-    input logic                   evt_ready,
-    input logic [ZAM_SRC_W-1:0]   evt_src_id,
-    input logic [ZAM_TXN_W-1:0]   evt_txn_id,
-    input zam_line_addr_t         evt_line_addr,
-    input zam_wake_reason_e       evt_reason,
-    input logic [ZAM_WATCH_W-1:0] evt_index
+    input logic                               arm_taken,
+    input logic             [ZAM_WATCH_W-1:0] arm_index,
+    input zam_watch_arm_t                     arm,
+    input logic                               wake_valid,
+    input zam_slot_t                          wake_slot,
+    input zam_wake_reason_e                   wake_reason,
+    input logic                               free_valid,
+    input zam_entry_t                         free_entry,
+    input logic                               evt_valid,
+    input logic                               evt_ready,
+    input logic             [  ZAM_SRC_W-1:0] evt_src_id,
+    input logic             [  ZAM_TXN_W-1:0] evt_txn_id,
+    input zam_line_addr_t                     evt_line_addr,
+    input zam_wake_reason_e                   evt_reason,
+    input logic             [ZAM_WATCH_W-1:0] evt_index
 );
 
   // WATCH RECORDS
@@ -86,21 +86,21 @@ module zam_watch_wake_chk
 endmodule
 
 bind zam_watch_table zam_watch_wake_chk u_zam_watch_wake_chk (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .arm_taken  (u_row_ram.wr_en_i),
-    .arm_index  (u_row_ram.wr_addr_i),
-    .arm        (watch.arm),
-    .wake_valid (watch.wake_valid),
-    .wake_slot  (watch.wake_slot),
-    .wake_reason(watch.wake_reason),
-    .free_valid (free.valid),
-    .free_entry (free.entry),
-    .evt_valid  (wake.valid),
-    .evt_ready  (wake.ready),
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .arm_taken    (u_row_ram.wr_en_i),
+    .arm_index    (u_row_ram.wr_addr_i),
+    .arm          (watch.arm),
+    .wake_valid   (watch.wake_valid),
+    .wake_slot    (watch.wake_slot),
+    .wake_reason  (watch.wake_reason),
+    .free_valid   (free.valid),
+    .free_entry   (free.entry),
+    .evt_valid    (wake.valid),
+    .evt_ready    (wake.ready),
     .evt_src_id   (wake.evt.src_id),
     .evt_txn_id   (wake.evt.txn_id),
     .evt_line_addr(wake.evt.line_addr),
     .evt_reason   (wake.evt.reason),
-    .evt_index  (out_head.index)
+    .evt_index    (out_head.index)
 );
