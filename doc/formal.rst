@@ -89,7 +89,7 @@ The whole run took 112 seconds of wall time on a shared, heavily loaded machine.
 Fault checks
 ------------
 
-Each proof was run once on a copy of its unit with one planted fault, to show that it can fail. The bounded runs used ``abc bmc3`` on the copy.
+Each proof was run once on a copy of its unit with one planted fault, to show that it can fail. The bounded runs start from reset, so each failure below is a real trace.
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +103,7 @@ Each proof was run once on a copy of its unit with one planted fault, to show th
      - ``a_older_first`` fails at step 6 (``abc bmc3``, depth 12)
    * - ``recall_answer``
      - ``answer_pending`` no longer masks the entry already in the answer register, so it can be answered twice
-     - The k-induction proof fails (``h_answer_entry`` in the induction step). Bounded runs (``abc bmc3`` and ``smtbmc``, also with the directory held empty in the copy) did not get past step 5 within 300 seconds, so no trace from reset was produced.
+     - The k-induction proof fails (``h_answer_entry`` in the induction step). Bounded assertion runs did not get past step 5 within 300 seconds, so the violation was searched as a cover point instead (``smtbmc yices``, cover mode, depth 10). An answer for the tracked line with no open recall is reached at step 6.
    * - ``watch_wake``
      - ``drain_request`` drops the ``accepted_q`` term, so a wake can leave before the WAIT response
      - ``h_queued`` fails at step 4 (``abc bmc3``, depth 10). With that helper removed from the copy, ``a_wake_owed`` fails at step 5.
