@@ -57,7 +57,7 @@ The proofs use k-induction, which needs the checked properties to be inductive. 
 Results
 =======
 
-``make formal`` runs ``dv/formal/run.sh build/formal``. The script runs the proofs two at a time, stops each after 420 seconds and writes ``build/formal/report.txt``. It fails when a tool is missing, when sby reports anything other than PASS, or when a pass is not a complete k-induction or PDR proof. A time-out or an undecided induction step is a failure.
+``make formal`` runs ``dv/formal/run.sh build/formal``. The script runs the proofs two at a time, stops each after 420 seconds and writes ``build/formal/report.txt``. It fails when a tool is missing, when sby reports anything other than PASS, or when a pass is not a complete k-induction or PDR proof. A time-out or an undecided induction step is a failure. We ran the script once on a copy whose barrier proof is undecided and once without ``yices-smt2`` on the path, and it failed both times.
 
 .. list-table::
    :header-rows: 1

@@ -59,7 +59,7 @@ for name in "${proofs[@]}"; do
   status=$(awk '{print $1; exit}' "$build/$name/status" 2>/dev/null || true)
   seconds=$(grep -oE 'Elapsed clock time \[H:MM:SS \(secs\)\]: [0-9:]+ \(([0-9]+)\)' "$build/$name.log" \
     | grep -oE '\([0-9]+\)' | tr -d '()' | tail -1)
-  kind=bounded
+  kind="no proof"
   if grep -q 'successful proof by k-induction' "$build/$name.log"; then
     kind="k-induction, k=$depth"
   elif grep -q 'successful proof by PDR' "$build/$name.log"; then
@@ -67,7 +67,7 @@ for name in "${proofs[@]}"; do
   fi
   [ "$rc" = 124 ] && status=TIMEOUT
   [ -z "$status" ] && status=ERROR
-  if [ "$rc" = 0 ] && [ "$status" = PASS ] && [ "$kind" != bounded ]; then
+  if [ "$rc" = 0 ] && [ "$status" = PASS ] && [ "$kind" != "no proof" ]; then
     passed=$((passed + 1))
     echo "PASS $name ($kind, ${seconds:-?} s)"
   else
