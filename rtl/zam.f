@@ -23,6 +23,7 @@ rtl/lib/zam_rr_arb.sv
 rtl/lib/zam_fifo.sv
 rtl/lib/zam_skid.sv
 rtl/lib/zam_rf_1r1w.sv
+rtl/lib/zam_reset_reg.sv
 rtl/zam_ingress.sv
 rtl/zam_tracker_chain.sv
 rtl/zam_tracker_issue.sv

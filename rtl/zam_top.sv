@@ -100,6 +100,89 @@ module zam_top
     output logic                      irq_o
 );
 
+  // RESET
+  // The units run on a registered copy of rst_ni and leave reset one cycle
+  // after the port. Every port handshake is gated with both, so no port
+  // moves while the logic behind it is still in reset.
+  logic unit_rst_n;
+  logic ports_open;
+
+  zam_reset_reg u_reset_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(unit_rst_n)
+  );
+
+  assign ports_open = rst_ni & unit_rst_n;
+
+  // PORT GATING
+  logic req_valid;
+  logic req_ready;
+  logic rsp_valid;
+  logic rsp_ready;
+  logic lrq_valid;
+  logic lrq_ready;
+  logic lrd0_valid;
+  logic lrd0_ready;
+  logic lrd1_valid;
+  logic lrd1_ready;
+  logic lwr0_valid;
+  logic lwr0_ready;
+  logic lwr1_valid;
+  logic lwr1_ready;
+  logic lwa_valid;
+  logic lwa_ready;
+  logic rcq_valid;
+  logic rcq_ready;
+  logic rcs_valid;
+  logic rcs_ready;
+  logic evt_valid;
+  logic evt_ready;
+  logic psel;
+  logic penable;
+  logic pready;
+  logic irq;
+  logic apb_setup_replay_q;
+
+  assign req_valid = ports_open & req_valid_i;
+  assign req_ready_o = ports_open & req_ready;
+  assign rsp_valid_o = ports_open & rsp_valid;
+  assign rsp_ready = ports_open & rsp_ready_i;
+  assign lrq_valid_o = ports_open & lrq_valid;
+  assign lrq_ready = ports_open & lrq_ready_i;
+  assign lrd0_valid = ports_open & lrd0_valid_i;
+  assign lrd0_ready_o = ports_open & lrd0_ready;
+  assign lrd1_valid = ports_open & lrd1_valid_i;
+  assign lrd1_ready_o = ports_open & lrd1_ready;
+  assign lwr0_valid_o = ports_open & lwr0_valid;
+  assign lwr0_ready = ports_open & lwr0_ready_i;
+  assign lwr1_valid_o = ports_open & lwr1_valid;
+  assign lwr1_ready = ports_open & lwr1_ready_i;
+  assign lwa_valid = ports_open & lwa_valid_i;
+  assign lwa_ready_o = ports_open & lwa_ready;
+  assign rcq_valid = ports_open & rcq_valid_i;
+  assign rcq_ready_o = ports_open & rcq_ready;
+  assign rcs_valid_o = ports_open & rcs_valid;
+  assign rcs_ready = ports_open & rcs_ready_i;
+  assign evt_valid_o = ports_open & evt_valid;
+  assign evt_ready = ports_open & evt_ready_i;
+  assign irq_o = ports_open & irq;
+
+  // An APB setup phase that falls in the last cycle of the unit reset is
+  // lost to the registers. It is shown to them again in the next cycle,
+  // which gives its access phase one wait state.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      apb_setup_replay_q <= 1'b0;
+    end else begin
+      apb_setup_replay_q <= !unit_rst_n && psel_i && !penable_i;
+    end
+  end
+
+  assign psel = ports_open & psel_i;
+  assign penable = penable_i & ~apb_setup_replay_q;
+  assign pready_o = ports_open & pready & ~apb_setup_replay_q;
+
   // UNIT INTERFACES
   zam_chain_if chain_bus ();
   zam_bar_if bar_bus ();
@@ -177,12 +260,12 @@ module zam_top
 
   zam_recall_engine u_recall_engine (
       .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .rcq_valid_i          (rcq_valid_i),
-      .rcq_ready_o          (rcq_ready_o),
+      .rst_ni               (unit_rst_n),
+      .rcq_valid_i          (rcq_valid),
+      .rcq_ready_o          (rcq_ready),
       .rcq_addr_i           (rcq_addr_i),
-      .rcs_valid_o          (rcs_valid_o),
-      .rcs_ready_i          (rcs_ready_i),
+      .rcs_valid_o          (rcs_valid),
+      .rcs_ready_i          (rcs_ready),
       .rcs_addr_o           (rcs_addr_o),
       .rcs_status_o         (rcs_status_o),
       .dir                  (dir_bus),
@@ -205,8 +288,8 @@ module zam_top
       .wb_table_hit_i       (wb_table_hit),
       .wb_ack_valid_i       (wb_ack_valid),
       .wb_ack_addr_i        (wb_ack_addr),
-      .lrq_valid_i          (lrq_valid_o),
-      .lrq_ready_i          (lrq_ready_i),
+      .lrq_valid_i          (lrq_valid),
+      .lrq_ready_i          (lrq_ready),
       .lrq_addr_i           (lrq_addr_o),
       .perf_recall_o        (recall_perf)
   );
@@ -218,27 +301,40 @@ module zam_top
   // A fill takes two beats on one lane and at most 32 are outstanding, so in
   // any run of cycles at most 16 more last beats arrive than there are
   // cycles, and 16 entries never overflow.
+  // The queue is two FIFO banks that are written and read in turn, so two
+  // reports can enter in one cycle and still leave in arrival order.
   localparam int unsigned POISON_DEPTH = ZAM_MSHRS / 2;
-  localparam int unsigned POISON_POINTER_W = $clog2(POISON_DEPTH);
+  localparam int unsigned POISON_BANKS = 2;
+  localparam int unsigned POISON_BANK_DEPTH = POISON_DEPTH / POISON_BANKS;
+  localparam int unsigned POISON_COUNT_W = $clog2(POISON_BANK_DEPTH + 1);
 
   typedef struct packed {
     zam_line_addr_t            line_addr;
     logic [ZAM_WORD_IDX_W-1:0] word;
   } poison_report_t;
 
-  logic           [  ZAM_FILL_LANES-1:0] poison_arrival;
-  poison_report_t [  ZAM_FILL_LANES-1:0] poison_report;
-  poison_report_t [    POISON_DEPTH-1:0] poison_queue_q;
-  logic           [POISON_POINTER_W-1:0] poison_head_q;
-  logic           [POISON_POINTER_W-1:0] poison_tail_q;
-  logic           [  POISON_POINTER_W:0] poison_count_q;
-  logic                                  poison_pop;
-  logic           [                 1:0] poison_push_count;
-  poison_report_t [  ZAM_FILL_LANES-1:0] poison_push;
-  logic                                  poison_out_valid;
-  poison_report_t                        poison_out;
-  logic                                  fill_poison_q;
-  zam_err_t                              fill_poison_err_q;
+  logic           [ZAM_FILL_LANES-1:0]                     poison_arrival;
+  poison_report_t [ZAM_FILL_LANES-1:0]                     poison_report;
+  poison_report_t                                          poison_first;
+  logic                                                    poison_queued;
+  logic           [  POISON_BANKS-1:0]                     poison_push;  // in order
+  poison_report_t [  POISON_BANKS-1:0]                     poison_push_report;
+  logic                                                    poison_write_bank_q;
+  logic                                                    poison_read_bank_q;
+  logic           [  POISON_BANKS-1:0]                     bank_push_valid;
+  poison_report_t [  POISON_BANKS-1:0]                     bank_push_data;
+  logic           [  POISON_BANKS-1:0]                     bank_pop_valid;
+  logic           [  POISON_BANKS-1:0]                     bank_pop_ready;
+  poison_report_t [  POISON_BANKS-1:0]                     bank_pop_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Room follows from the bound above and is checked by assertion.
+  logic           [  POISON_BANKS-1:0]                     bank_push_ready;
+  logic           [  POISON_BANKS-1:0][POISON_COUNT_W-1:0] bank_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                    poison_out_valid;
+  poison_report_t                                          poison_out;
+  logic                                                    fill_poison_q;
+  zam_err_t                                                fill_poison_err_q;
 
   for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_poison_lane
     zam_slot_t slot;
@@ -250,52 +346,60 @@ module zam_top
         ZAM_WORD_IDX_W'(0) : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT);
   end
 
-  // The oldest report leaves, the rest are queued in order.
+  // Oldest report leaves
+  // With the queue empty the first arrival goes straight to the log, which
+  // the bound above relies on.
+  assign poison_first = poison_arrival[0] ? poison_report[0] : poison_report[1];
+  assign poison_queued = bank_pop_valid[poison_read_bank_q];
+  assign poison_out_valid = poison_queued || (poison_arrival != '0);
+  assign poison_out = poison_queued ? bank_pop_data[poison_read_bank_q] : poison_first;
+
   always_comb begin
-    poison_report_t first;
-    first = poison_arrival[0] ? poison_report[0] : poison_report[1];
-    poison_pop = poison_count_q != '0;
-    poison_out_valid = poison_pop || (poison_arrival != '0);
-    if (poison_pop) begin
-      poison_out = poison_queue_q[poison_head_q];
-      poison_push[0] = first;
-      poison_push[1] = poison_report[1];
-      poison_push_count = 2'(poison_arrival[0]) + 2'(poison_arrival[1]);
+    if (poison_queued) begin
+      poison_push[0] = poison_arrival != '0;
+      poison_push[1] = &poison_arrival;
+      poison_push_report[0] = poison_first;
     end else begin
-      poison_out = first;
-      poison_push[0] = poison_report[1];
-      poison_push[1] = poison_report[1];
-      poison_push_count = 2'(poison_arrival[0] && poison_arrival[1]);
+      poison_push[0] = &poison_arrival;
+      poison_push[1] = 1'b0;
+      poison_push_report[0] = poison_report[1];
     end
+    poison_push_report[1] = poison_report[1];
+  end
+
+  // Bank steering
+  for (genvar bank = 0; bank < POISON_BANKS; bank++) begin : g_poison_bank
+    logic first_here;
+    assign first_here = poison_write_bank_q == 1'(bank);
+    assign bank_push_valid[bank] = first_here ? poison_push[0] : poison_push[1];
+    assign bank_push_data[bank] = first_here ? poison_push_report[0] : poison_push_report[1];
+    assign bank_pop_ready[bank] = poison_queued && (poison_read_bank_q == 1'(bank));
+
+    zam_fifo #(
+        .WIDTH($bits(poison_report_t)),
+        .DEPTH(POISON_BANK_DEPTH)
+    ) u_poison_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (unit_rst_n),
+        .push_valid_i(bank_push_valid[bank]),
+        .push_ready_o(bank_push_ready[bank]),
+        .push_data_i (bank_push_data[bank]),
+        .pop_valid_o (bank_pop_valid[bank]),
+        .pop_ready_i (bank_pop_ready[bank]),
+        .pop_data_o  (bank_pop_data[bank]),
+        .count_o     (bank_count[bank])
+    );
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      poison_head_q  <= '0;
-      poison_tail_q  <= '0;
-      poison_count_q <= '0;
+    if (!unit_rst_n) begin
+      poison_write_bank_q <= 1'b0;
+      poison_read_bank_q  <= 1'b0;
+      fill_poison_q       <= 1'b0;
     end else begin
-      poison_head_q <= poison_head_q + POISON_POINTER_W'(poison_pop);
-      poison_tail_q <= poison_tail_q + POISON_POINTER_W'(poison_push_count);
-      poison_count_q <= poison_count_q + (POISON_POINTER_W + 1)'(poison_push_count)
-          - (POISON_POINTER_W + 1)'(poison_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (poison_push_count != '0) begin
-      poison_queue_q[poison_tail_q] <= poison_push[0];
-    end
-    if (poison_push_count == 2'd2) begin
-      poison_queue_q[poison_tail_q+POISON_POINTER_W'(1)] <= poison_push[1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fill_poison_q <= 1'b0;
-    end else begin
-      fill_poison_q <= poison_out_valid;
+      poison_write_bank_q <= poison_write_bank_q ^ (poison_push[0] ^ poison_push[1]);
+      poison_read_bank_q  <= poison_read_bank_q ^ poison_queued;
+      fill_poison_q       <= poison_out_valid;
     end
   end
 
@@ -320,7 +424,7 @@ module zam_top
 
   zam_watch_table u_watch_table (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (unit_rst_n),
       .watch      (watch_bus),
       .free       (free_bus),
       .wake       (wake_bus),
@@ -332,7 +436,7 @@ module zam_top
   // BARRIER ENGINE
   zam_barrier u_barrier (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (unit_rst_n),
       .ctrl_i     (ctrl),
       .arrive     (bar_bus),
       .response   (barrier_rsp_bus),
@@ -345,9 +449,9 @@ module zam_top
   // INGRESS
   zam_ingress u_ingress (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .req_valid_i   (req_valid_i),
-      .req_ready_o   (req_ready_o),
+      .rst_ni        (unit_rst_n),
+      .req_valid_i   (req_valid),
+      .req_ready_o   (req_ready),
       .req_txn_id_i  (req_txn_id_i),
       .req_src_id_i  (req_src_id_i),
       .req_opcode_i  (req_opcode_i),
@@ -369,7 +473,7 @@ module zam_top
   // TRACKER
   zam_tracker u_tracker (
       .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
+      .rst_ni                (unit_rst_n),
       .chain                 (chain_bus),
       .dir                   (dir_bus),
       .victim                (victim_bus),
@@ -393,7 +497,7 @@ module zam_top
   // COMBINER
   zam_combiner u_combiner (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(unit_rst_n),
       .ctrl_i(ctrl),
       .merge (merge_bus),
       .split (split_bus),
@@ -403,7 +507,7 @@ module zam_top
   // LINE BUFFER
   zam_line_buffer u_line_buffer (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (unit_rst_n),
       .ctrl_i       (ctrl),
       .inject_done_o(inject_done),
       .pass         (pass_bus),
@@ -421,44 +525,44 @@ module zam_top
   // FILL AND WRITE-BACK ENGINE
   zam_fill_engine u_fill_engine (
       .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
+      .rst_ni                (unit_rst_n),
       .victim                (victim_bus),
       .dir                   (dir_bus),
       .slot_watched_i        (watch_bus.slot_watched),
       .bank                  (bank_bus),
       .residency             (residency_bus),
-      .lrq_valid_o           (lrq_valid_o),
-      .lrq_ready_i           (lrq_ready_i),
+      .lrq_valid_o           (lrq_valid),
+      .lrq_ready_i           (lrq_ready),
       .lrq_addr_o            (lrq_addr_o),
       .lrq_tag_o             (lrq_tag_o),
-      .lrd0_valid_i          (lrd0_valid_i),
-      .lrd0_ready_o          (lrd0_ready_o),
+      .lrd0_valid_i          (lrd0_valid),
+      .lrd0_ready_o          (lrd0_ready),
       .lrd0_tag_i            (lrd0_tag_i),
       .lrd0_beat_i           (lrd0_beat_i),
       .lrd0_data_i           (lrd0_data_i),
       .lrd0_poison_i         (lrd0_poison_i),
-      .lrd1_valid_i          (lrd1_valid_i),
-      .lrd1_ready_o          (lrd1_ready_o),
+      .lrd1_valid_i          (lrd1_valid),
+      .lrd1_ready_o          (lrd1_ready),
       .lrd1_tag_i            (lrd1_tag_i),
       .lrd1_beat_i           (lrd1_beat_i),
       .lrd1_data_i           (lrd1_data_i),
       .lrd1_poison_i         (lrd1_poison_i),
-      .lwr0_valid_o          (lwr0_valid_o),
-      .lwr0_ready_i          (lwr0_ready_i),
+      .lwr0_valid_o          (lwr0_valid),
+      .lwr0_ready_i          (lwr0_ready),
       .lwr0_addr_o           (lwr0_addr_o),
       .lwr0_tag_o            (lwr0_tag_o),
       .lwr0_beat_o           (lwr0_beat_o),
       .lwr0_data_o           (lwr0_data_o),
       .lwr0_poison_o         (lwr0_poison_o),
-      .lwr1_valid_o          (lwr1_valid_o),
-      .lwr1_ready_i          (lwr1_ready_i),
+      .lwr1_valid_o          (lwr1_valid),
+      .lwr1_ready_i          (lwr1_ready),
       .lwr1_addr_o           (lwr1_addr_o),
       .lwr1_tag_o            (lwr1_tag_o),
       .lwr1_beat_o           (lwr1_beat_o),
       .lwr1_data_o           (lwr1_data_o),
       .lwr1_poison_o         (lwr1_poison_o),
-      .lwa_valid_i           (lwa_valid_i),
-      .lwa_ready_o           (lwa_ready_o),
+      .lwa_valid_i           (lwa_valid),
+      .lwa_ready_o           (lwa_ready),
       .lwa_tag_i             (lwa_tag_i),
       .refill_req_valid_i    (refill_req_valid),
       .refill_req_ready_o    (refill_req_ready),
@@ -484,7 +588,7 @@ module zam_top
   // RESPONSE AND EVENTS
   zam_response u_response (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (unit_rst_n),
       .entry_meta      (meta_bus),
       .pass_result     (result_bus),
       .split           (split_bus),
@@ -493,14 +597,14 @@ module zam_top
       .free            (free_bus),
       .release_evt     (release_bus),
       .wake_evt        (wake_bus),
-      .rsp_valid_o     (rsp_valid_o),
-      .rsp_ready_i     (rsp_ready_i),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_ready_i     (rsp_ready),
       .rsp_txn_id_o    (rsp_txn_id_o),
       .rsp_src_id_o    (rsp_src_id_o),
       .rsp_status_o    (rsp_status_o),
       .rsp_data_o      (rsp_data_o),
-      .evt_valid_o     (evt_valid_o),
-      .evt_ready_i     (evt_ready_i),
+      .evt_valid_o     (evt_valid),
+      .evt_ready_i     (evt_ready),
       .evt_type_o      (evt_type_o),
       .evt_src_id_o    (evt_src_id_o),
       .evt_txn_id_o    (evt_txn_id_o),
@@ -534,18 +638,18 @@ module zam_top
       .ERR_SOURCES (ERR_SOURCES)
   ) u_csr (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .psel_i        (psel_i),
-      .penable_i     (penable_i),
+      .rst_ni        (unit_rst_n),
+      .psel_i        (psel),
+      .penable_i     (penable),
       .pwrite_i      (pwrite_i),
       .paddr_i       (paddr_i),
       .pwdata_i      (pwdata_i),
       .pstrb_i       (pstrb_i),
       .pprot_i       (pprot_i),
       .prdata_o      (prdata_o),
-      .pready_o      (pready_o),
+      .pready_o      (pready),
       .pslverr_o     (pslverr_o),
-      .irq_o         (irq_o),
+      .irq_o         (irq),
       .ctrl_o        (ctrl),
       .perf_i        (perf),
       .err_valid_i   (err_valid),

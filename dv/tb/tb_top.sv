@@ -174,6 +174,14 @@ module tb_top;
     if (env.failed) tests.fail(env.fail_reason);
   end
 
+  // The unit reset is a flop of rst_ni, so it holds a random value until the
+  // first edge. Assertions start after that edge.
+  initial begin
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+  end
+
   initial begin
     string name;
     int value;

@@ -1,3 +1,18 @@
+// Input offers and ready outputs seen in one of the first cycles after reset.
+typedef struct {
+  bit       req_valid;
+  bit       req_ready;
+  bit       rcq_valid;
+  bit       rcq_ready;
+  bit [1:0] lrd_valid;
+  bit [1:0] lrd_ready;
+  bit       lwa_valid;
+  bit       lwa_ready;
+  bit       psel;
+  bit       penable;
+  bit       pready;
+} zam_tb_port_view_t;
+
 class zam_tb_env;
   zam_scoreboard sb;
   zam_tb_home home;
@@ -14,10 +29,9 @@ class zam_tb_env;
   // RESET
   int reset_left;
   longint resets;
+  localparam longint AfterResetCycles = 3;
   longint first_cycle;  // first cycle after the last reset
-  bit first_req_ready;
-  bit first_rcq_ready;
-  bit first_pready;
+  zam_tb_port_view_t after_reset[AfterResetCycles];  // from first_cycle on
   bit irq;
 
   // WATCHDOG
@@ -64,10 +78,22 @@ class zam_tb_env;
     end else begin
       irq = o.irq;
     end
-    if (!in_reset && cycle == first_cycle) begin
-      first_req_ready = o.req_ready;
-      first_rcq_ready = o.rcq_ready;
-      first_pready = o.pready;
+    if (!in_reset && cycle >= first_cycle && cycle < first_cycle + AfterResetCycles) begin
+      after_reset[int'(cycle-first_cycle)] = '{
+          req_valid: drv.req_valid,
+          req_ready: o.req_ready,
+          rcq_valid: drv.rcq_valid,
+          rcq_ready: o.rcq_ready,
+          lrd_valid: drv.lrd_valid,
+          lrd_ready: o.lrd_ready,
+          lwa_valid: drv.lwa_valid,
+          lwa_ready: o.lwa_ready,
+          psel: drv.psel,
+          penable: drv.penable,
+          pready: o.pready
+      };
+      // The unit leaves reset one cycle after rst_n rises.
+      if (cycle == first_cycle) check_quiet(o);
     end
 
     home.progress = 1'b0;
@@ -77,7 +103,7 @@ class zam_tb_env;
     llc.tick_fill(cycle, o, next_in_reset);
     llc.tick_wb(cycle, o, next_in_reset);
     recall.tick_rcs(cycle, o, next_in_reset);
-    if (!in_reset) llc.tick_ack(cycle, o, next_in_reset);
+    if (!in_reset && cycle != first_cycle) llc.tick_ack(cycle, o, next_in_reset);
     recall.tick_rcq(cycle, o, next_in_reset);
     apb.tick(cycle, o, next_in_reset);
     home.tick(cycle, o.req_ready, next_in_reset);
@@ -98,7 +124,10 @@ class zam_tb_env;
         apb.reset();
       end
       reset_left--;
-      if (reset_left == 0) first_cycle = cycle + 2;
+      if (reset_left == 0) begin
+        first_cycle = cycle + 2;
+        after_reset = '{default: '{default: '0}};
+      end
     end
     cycle++;
     drive(next_in_reset);
@@ -107,12 +136,13 @@ class zam_tb_env;
 
   local function void check_quiet(const ref zam_tb_out_t o);
     if (o.req_ready || o.rsp_valid || o.lrq_valid || o.lrd_ready != 2'b00 || o.lwr_valid != 2'b00 ||
-        o.lwa_ready || o.rcq_ready || o.rcs_valid || o.evt_valid || o.pready)
+        o.lwa_ready || o.rcq_ready || o.rcs_valid || o.evt_valid || o.pready || o.irq)
       zam_tb_log::error(cycle, $sformatf(
                         {
-                          "valid or ready output high in reset: req_ready %0d rsp_valid %0d ",
+                          "valid or ready output high in reset or in the cycle after: ",
+                          "req_ready %0d rsp_valid %0d ",
                           "lrq_valid %0d lrd_ready %b lwr_valid %b lwa_ready %0d rcq_ready %0d ",
-                          "rcs_valid %0d evt_valid %0d pready %0d"
+                          "rcs_valid %0d evt_valid %0d pready %0d irq %0d"
                         },
                         o.req_ready,
                         o.rsp_valid,
@@ -123,7 +153,8 @@ class zam_tb_env;
                         o.rcq_ready,
                         o.rcs_valid,
                         o.evt_valid,
-                        o.pready
+                        o.pready,
+                        o.irq
                         ));
   endfunction
 

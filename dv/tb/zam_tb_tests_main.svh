@@ -528,31 +528,94 @@ endtask
 
 // RESET IN MID-TRAFFIC
 // Resets of random length, or of one cycle only, land in random traffic
-// with evictions and recalls under way.
+// with evictions and recalls under way. A request, a recall when a line is
+// eligible and an APB read are offered in the first cycle after each reset.
 task reset_rounds(int rounds, int max_length);
   zam_tb_lines_t lines = traffic_lines(120);
-  int misses = 0;
+  int late = 0;
+  int recalls = 0;
   backpressure_knobs();
   env.recall.pool   = lines;
   env.home.keep_log = 1'b0;
   for (int round = 0; round < rounds; round++) begin
     int length = 1 + env.rng.below(max_length);
+    int ticket;
+    bit recall_offered = 1'b0;
     random_traffic(lines, 3000);
     step(300 + env.rng.below(1200));
     env.request_reset(length);
-    step(length + 1);
+    step(1);
     expect_true(!env.home.busy(), "home node model still busy across reset");
+
+    // Offers for the first cycle
+    env.home.gap_pct = 0;
     random_traffic(lines, 1);
-    step(4);
-    if (!env.first_req_ready) misses++;
+    foreach (lines[i]) begin
+      if (!recall_offered && env.recall.eligible(lines[i])) begin
+        env.recall.queue.push_front(lines[i]);
+        recall_offered = 1'b1;
+      end
+    end
+    ticket = env.apb.post(1'b0, REG_ID, '0, 4'h0);
+    step(length + 3);
+    env.home.gap_pct = 15;
+
+    if (!first_cycles_ok(1'b1, recall_offered)) late++;
+    if (recall_offered) recalls++;
+    while (env.apb.completed < ticket) step(1);
+    expect_true(env.apb.rdata[ticket] == 32'h5A41_4D01 && !env.apb.slverr[ticket], $sformatf(
+                "APB read of ID started in the first cycle after reset returned 0x%08x",
+                env.apb.rdata[ticket]
+                ));
   end
   random_traffic(lines, 2000);
   wait_home_idle();
   env.recall.random_pct = 0;
-  expect_true(misses == 0, $sformatf(
-              "req_ready low in the first cycle after %0d of %0d resets", misses, rounds));
-  finish(1'b1, $sformatf("%0d resets", env.resets), "");
+  expect_true(late == 0, $sformatf(
+              "ports not taking the first-cycle offers as specified after %0d of %0d resets", late,
+              rounds));
+  finish(1'b1, $sformatf("%0d resets, %0d with a first-cycle recall", env.resets, recalls), "");
 endtask
+
+// Every port is closed in the first cycle after reset and takes a transfer
+// offered then in the second cycle. An APB setup phase in the first cycle
+// gets one wait state. No fill beat or write-back acknowledge can be
+// offered, because nothing was requested from the LLC since the reset.
+function bit first_cycles_ok(bit request, bit recall);
+  zam_tb_port_view_t first = env.after_reset[0];
+  zam_tb_port_view_t second = env.after_reset[1];
+  zam_tb_port_view_t third = env.after_reset[2];
+  bit ok = 1'b1;
+  if (first.req_ready || first.rcq_ready || first.lrd_ready != 2'b00 || first.lwa_ready) begin
+    zam_tb_log::note(env.first_cycle, "a ready output was high in the first cycle after reset");
+    ok = 1'b0;
+  end
+  if (!second.req_ready || !second.rcq_ready || second.lrd_ready != 2'b11 || !second.lwa_ready) begin
+    zam_tb_log::note(env.first_cycle + 1,
+                     "a ready output was low in the second cycle after reset");
+    ok = 1'b0;
+  end
+  if (first.lrd_valid != 2'b00 || first.lwa_valid || second.lrd_valid != 2'b00 || second.lwa_valid)
+  begin
+    zam_tb_log::note(env.first_cycle, "the LLC model offered a beat or acknowledge after reset");
+    ok = 1'b0;
+  end
+  if (request && !(first.req_valid && second.req_valid)) begin
+    zam_tb_log::note(env.first_cycle, "no request was offered from the first cycle after reset");
+    ok = 1'b0;
+  end
+  if (recall && !(first.rcq_valid && second.rcq_valid)) begin
+    zam_tb_log::note(env.first_cycle, "no recall was offered from the first cycle after reset");
+    ok = 1'b0;
+  end
+  if (!(first.psel && !first.penable && second.psel && second.penable && !second.pready &&
+        third.psel && third.penable && third.pready)) begin
+    zam_tb_log::note(env.first_cycle,
+                     "APB access started in the first cycle after reset did not end in the third");
+    ok = 1'b0;
+  end
+  return ok;
+endfunction
 
 task test_reset_mid_traffic();
   reset_rounds(4, 8);
@@ -563,25 +626,39 @@ task test_reset_one_cycle();
 endtask
 
 // FIRST CYCLE AFTER RESET
+// Even cases start a write of CTRL in the first cycle and odd cases a read
+// of ID, so a lost setup phase shows as a wrong value.
 task first_cycle_case(int length, bit busy);
   zam_tb_op_t   op;
   zam_tb_done_t d;
+  int           ticket;
+  bit           write = length % 2 == 0;
   if (busy) random_traffic(traffic_lines(40), 200);
   step(busy ? 20 + env.rng.below(60) : 4);
   env.request_reset(length);
   step(1);
   op = make_op(ZAM_OP_LOAD, ZAM_FN_ADD, ZAM_SIZE_8, addr_of(line_in(1, 7), 8), 128'd3);
   void'(send(op));
-  step(length + 2);
+  ticket = env.apb.post(write, write ? REG_CTRL : REG_ID, 32'h0, write ? 4'h1 : 4'h0);
+  step(length + 3);
   wait_done(op.label, d);
-  expect_true(d.accept_cycle == env.first_cycle, $sformatf(
+  expect_true(first_cycles_ok(1'b1, 1'b0), $sformatf(
+              "ports after a %0d-cycle reset did not behave as specified", length));
+  expect_true(d.accept_cycle == env.first_cycle + 1, $sformatf(
               "request offered in the first cycle after a %0d-cycle reset accepted in cycle %0d, first cycle %0d",
               length,
               d.accept_cycle,
               env.first_cycle
               ));
-  expect_true(env.first_req_ready, "req_ready low in the first cycle after reset");
-  expect_true(env.first_pready, "pready low in the first cycle after reset");
+  while (env.apb.completed < ticket) step(1);
+  expect_true(!env.apb.slverr[ticket], "APB access started in the first cycle raised PSLVERR");
+  if (write) begin
+    apb_expect(REG_CTRL, 32'h0, "CTRL written in the first cycle after reset");
+    apb_write(REG_CTRL, 32'h1, 4'h1);
+  end else begin
+    expect_true(env.apb.rdata[ticket] == 32'h5A41_4D01, $sformatf(
+                "ID read in the first cycle after reset returned 0x%08x", env.apb.rdata[ticket]));
+  end
   wait_home_idle();
 endtask
 
@@ -590,12 +667,27 @@ task test_first_cycle_after_reset();
   finish(1'b1, "6 resets", "");
 endtask
 
+// The recalled line was filled before the reset, which dropped it, so the
+// recall must be answered with status 0.
 task test_first_cycle_after_reset_recall();
   for (int i = 1; i <= 3; i++) begin
+    bit [47:0] addr = addr_of(line_in(2 + i, 5), 0);
+    longint absent = env.recall.answered_absent;
+    int ticket;
+    void'(load_add(addr, 64'd1));
+    wait_home_idle();
+    step(8);
     env.request_reset(i);
-    step(i + 4);
-    expect_true(env.first_rcq_ready, $sformatf(
-                "rcq_ready low in the first cycle after a %0d-cycle reset", i));
+    step(1);
+    expect_true(env.recall.eligible(addr[47:6]), "recall line not eligible after its fill");
+    env.recall.queue.push_front(addr[47:6]);
+    ticket = env.apb.post(1'b0, REG_ID, '0, 4'h0);
+    step(i + 3);
+    expect_true(first_cycles_ok(1'b0, 1'b1), $sformatf(
+                "ports after a %0d-cycle reset did not behave as specified", i));
+    while (env.recall.busy() || env.apb.completed < ticket) step(1);
+    expect_true(env.recall.answered_absent == absent + 1, $sformatf(
+                "recall offered in the first cycle after a %0d-cycle reset not answered absent", i));
   end
   finish(1'b1, "3 resets", "");
 endtask

@@ -78,7 +78,12 @@ module zam_top_chk
     input logic [  ZAM_BARRIER_W-1:0] evt_barrier_o,
     input logic                       evt_generation_o,
 
-    input logic pready_o
+    input logic pready_o,
+    input logic irq_o,
+
+    input logic       ports_open,
+    input logic [1:0] bank_push_valid,
+    input logic [1:0] bank_push_ready
 );
 
   localparam int unsigned KEY_W = ZAM_SRC_W + ZAM_TXN_W;
@@ -157,6 +162,27 @@ module zam_top_chk
       !req_ready_o && !rsp_valid_o && !lrq_valid_o && !lrd0_ready_o && !lrd1_ready_o
       && !lwr0_valid_o && !lwr1_valid_o && !lwa_ready_o && !rcq_ready_o && !rcs_valid_o
       && !evt_valid_o && !pready_o);
+
+  // QUIET UNTIL THE UNITS LEAVE RESET
+  a_quiet_while_closed :
+  assert property (@(posedge clk_i) !ports_open |->
+      !req_ready_o && !rsp_valid_o && !lrq_valid_o && !lrd0_ready_o && !lrd1_ready_o
+      && !lwr0_valid_o && !lwr1_valid_o && !lwa_ready_o && !rcq_ready_o && !rcs_valid_o
+      && !evt_valid_o && !pready_o && !irq_o);
+
+  logic rst_seen_nq;
+
+  always_ff @(posedge clk_i) begin
+    rst_seen_nq <= rst_ni;
+  end
+
+  a_closed_after_reset :
+  assert property (@(posedge clk_i) rst_ni && !rst_seen_nq |-> !ports_open);
+
+  // POISON QUEUE
+  a_poison_room :
+  assert property (@(posedge clk_i) disable iff (!ports_open)
+      (bank_push_valid & ~bank_push_ready) == '0);
 
   // CHANNELS
   zam_handshake_chk #(

@@ -7,3 +7,4 @@ rtl/lib/zam_rr_arb.sv
 rtl/lib/zam_fifo.sv
 rtl/lib/zam_skid.sv
 rtl/lib/zam_rf_1r1w.sv
+rtl/lib/zam_reset_reg.sv
