@@ -61,7 +61,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
    * - 10
      - A registered ready that is reset low is still low in the first cycle after reset.
      - minor
-     - Ready is gated with the reset instead of being reset high.
+     - Readies are reset high. The units run on a registered reset, and each port ready is gated with both resets, so the ports are specified closed in the first cycle after ``rst_ni`` rises and ready in the second.
      - Top-level tests ``first_cycle_after_reset`` and ``first_cycle_after_reset_recall``.
    * - 11
      - Line A's last fill beat is accepted while its words are still staged and the slot's banks hold victim V. A recall in the next cycle finds no pass in flight, reads the banks and writes V's data back as A.

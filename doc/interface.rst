@@ -11,9 +11,37 @@ Clock and reset
 
 The unit has one clock (``clk_i``) and one synchronous active-low reset (``rst_ni``). APB runs on the same clock. All ports are sampled on the rising edge.
 
-While ``rst_ni`` is low, every ready and valid output is low, so no port accepts or offers a transfer. A reset discards all state: lines held in the buffer (without write-back), requests in flight, watches, barrier counters, the error log and the counters. The home node and the LLC must therefore be reset with the unit. Registers return to their reset values.
+The unit registers ``rst_ni`` once and runs its logic on the registered copy, so the logic leaves reset one cycle after ``rst_ni`` rises. The ports stay closed until then. While ``rst_ni`` is low, and in the first cycle after it rises, every ready and valid output and ``irq_o`` are low, so no port accepts or offers a transfer. A reset of one cycle is enough.
 
-The first cycle after reset is a normal cycle. ``req_ready_o`` is high in it, and a request offered then is accepted. The APB slave and ``rcq_ready_o`` are also ready in that cycle.
+A reset discards all state: lines held in the buffer (without write-back), requests in flight, watches, barrier counters, the error log and the counters. The home node and the LLC must therefore be reset with the unit. Registers return to their reset values.
+
+The ports open in the second cycle after ``rst_ni`` rises. A sender that raises valid in the first cycle keeps it high under the channel rules, and the transfer happens in the second cycle.
+
+.. list-table:: Ready outputs after ``rst_ni`` rises
+   :header-rows: 1
+
+   * - Output
+     - First cycle
+     - Second cycle
+   * - ``req_ready_o``
+     - low
+     - high
+   * - ``rcq_ready_o``
+     - low
+     - high
+   * - ``lrd0_ready_o``, ``lrd1_ready_o``
+     - low
+     - high
+   * - ``lwa_ready_o``
+     - low
+     - high
+   * - ``pready_o``
+     - low
+     - high, unless an APB setup phase fell in the first cycle
+
+An APB setup phase may be placed in the first cycle after ``rst_ni`` rises. Its access phase then gets one wait state: ``pready_o`` is low in the second cycle and high in the third, where the transfer completes. Later accesses have no wait state.
+
+Valid outputs stay low in the second cycle as well, since nothing is pending after a reset. The LLC cannot offer a fill beat or a write-back acknowledge in these cycles, because the unit has sent no ReadUnique and no write-back since the reset.
 
 Channels
 ========
