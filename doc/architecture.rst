@@ -63,7 +63,7 @@ Main path
 Accept
 ------
 
-Ingress takes one request per cycle while it holds a free entry. The entry comes from a free bitmap with a registered find-first, so ``req_ready_o`` never depends on downstream logic. It is reset-gated rather than reset high, so it is high in the first cycle after reset. A short queue between ingress and the tracker absorbs the cycles in which the append stage holds. Illegal requests go straight to the response unit with their status and never enter a chain.
+Ingress takes one request per cycle while it holds a free entry. The entry comes from a free bitmap with a registered find-first, so ``req_ready_o`` never depends on downstream logic. Its flop is reset high. Like every port handshake it is gated with ``rst_ni`` and with the registered copy of it that the units run on, so it rises in the second cycle after ``rst_ni`` rises. A short queue between ingress and the tracker absorbs the cycles in which the append stage holds. Illegal requests go straight to the response unit with their status and never enter a chain.
 
 Append
 ------

@@ -571,9 +571,10 @@ task reset_rounds(int rounds, int max_length);
   random_traffic(lines, 2000);
   wait_home_idle();
   env.recall.random_pct = 0;
-  expect_true(late == 0, $sformatf(
-              "ports not taking the first-cycle offers as specified after %0d of %0d resets", late,
-              rounds));
+  expect_true(
+      late == 0, $sformatf(
+      "ports not taking the first-cycle offers as specified after %0d of %0d resets", late, rounds
+      ));
   finish(1'b1, $sformatf("%0d resets, %0d with a first-cycle recall", env.resets, recalls), "");
 endtask
 
@@ -591,8 +592,7 @@ function bit first_cycles_ok(bit request, bit recall);
     ok = 1'b0;
   end
   if (!second.req_ready || !second.rcq_ready || second.lrd_ready != 2'b11 || !second.lwa_ready) begin
-    zam_tb_log::note(env.first_cycle + 1,
-                     "a ready output was low in the second cycle after reset");
+    zam_tb_log::note(env.first_cycle + 1, "a ready output was low in the second cycle after reset");
     ok = 1'b0;
   end
   if (first.lrd_valid != 2'b00 || first.lwa_valid || second.lrd_valid != 2'b00 || second.lwa_valid)
@@ -687,7 +687,8 @@ task test_first_cycle_after_reset_recall();
                 "ports after a %0d-cycle reset did not behave as specified", i));
     while (env.recall.busy() || env.apb.completed < ticket) step(1);
     expect_true(env.recall.answered_absent == absent + 1, $sformatf(
-                "recall offered in the first cycle after a %0d-cycle reset not answered absent", i));
+                "recall offered in the first cycle after a %0d-cycle reset not answered absent", i
+                ));
   end
   finish(1'b1, "3 resets", "");
 endtask
