@@ -1,56 +1,8 @@
 #!/bin/bash
 # Builds and runs the response unit testbench in the build folder given as $1.
-set -euo pipefail
-
-build=${1:?usage: run.sh BUILD_DIR}
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-mkdir -p "$build/response"
-build=$(cd "$build/response" && pwd)
-export TMPDIR=/tmp
-cd "$root"
-
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique \
-  --top-module tb_zam_response -Mdir "$build/obj" \
-  "$root/rtl/zam_pkg.sv" \
-  "$root"/rtl/zam_*_if.sv \
-  -f "$root/rtl/lib/zam_lib.f" \
-  "$root"/dv/models/fakeregfile_*.sv \
-  "$root/rtl/zam_response_evt.sv" \
-  "$root/rtl/zam_response.sv" \
-  -f "$root/rtl/lib/zam_lib_chk.f" \
-  "$root/rtl/chk/zam_response_chk.sv" \
-  "$root/dv/unit/response/tb_zam_response.sv" >"$build/build.log" 2>&1 || {
-  cat "$build/build.log"
-  echo "0 passed, 1 failed"
-  exit 1
-}
-
-status=0
-total_passed=0
-total_failed=0
-for seed in 1 2 3; do
-  log="$build/seed$seed.log"
-  if "$build/obj/Vtb_zam_response" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed >"$log" 2>&1; then
-    :
-  else
-    status=1
-  fi
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1 || true)
-  if [ -z "$line" ]; then
-    tail -20 "$log"
-    status=1
-    total_failed=$((total_failed + 1))
-    continue
-  fi
-  grep -E 'responses per cycle|FAIL|Assertion|%Error' "$log" | head -20 || true
-  total_passed=$((total_passed + $(echo "$line" | cut -d' ' -f1)))
-  total_failed=$((total_failed + $(echo "$line" | cut -d' ' -f3)))
-  if grep -qE 'Assertion failed|%Error' "$log"; then
-    status=1
-    total_failed=$((total_failed + 1))
-  fi
-done
-
-echo "$total_passed passed, $total_failed failed"
-[ "$status" -eq 0 ] && [ "$total_failed" -eq 0 ]
+exec bash "$(dirname "$0")/../run_unit.sh" "${1:?usage: run.sh BUILD_DIR}" response tb_zam_response \
+  'responses per cycle' \
+  rtl/zam_response_evt.sv \
+  rtl/zam_response.sv \
+  rtl/chk/zam_response_chk.sv \
+  dv/unit/response/tb_zam_response.sv
