@@ -8,6 +8,9 @@ export VERILOG_FILES = $(addprefix $(ZAM_ROOT)/,$(shell sed -e 's/\#.*//' $(ZAM_
 export SDC_FILE      = $(ZAM_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
+# Units other than zam_top have interface ports, which slang refuses at the
+# top of a design unless told to flatten them into plain ports.
+export SYNTH_SLANG_ARGS   = --allow-toplevel-iface-ports
 export SYNTH_ARGS         = -noabc
 
 # The platform adder map turns every extracted full adder into an FAx1 or

@@ -58,17 +58,51 @@ proc path_line {rank path start end} {
 
 set report [open $::env(ZAM_REPORT) w]
 
-# CELLS AND AREA
+# CELLS, FLOPS AND AREA
+# Cells are counted per unit by the first part of their name, which is the
+# unit instance in a flat and in a hierarchical netlist alike.
+proc unit_of {name} {
+  if {[regexp {^([^./]+)[./]} $name -> unit]} {
+    return $unit
+  }
+  return "(top)"
+}
+
+set flop_names {}
+foreach flop [all_registers -cells] {
+  dict set flop_names [get_full_name $flop] 1
+}
 set cells 0
+set flops 0
 set area 0.0
+set unit_stats {}
 foreach inst [get_cells -hierarchical -filter "is_hierarchical == 0" *] {
+  set name [get_full_name $inst]
+  set cell_area [get_property [get_property $inst liberty_cell] area]
+  set is_flop [dict exists $flop_names $name]
   incr cells
-  set area [expr {$area + [get_property [get_property $inst liberty_cell] area]}]
+  incr flops $is_flop
+  set area [expr {$area + $cell_area}]
+  set unit [unit_of $name]
+  if {![dict exists $unit_stats $unit]} {
+    dict set unit_stats $unit [list 0 0 0.0]
+  }
+  lassign [dict get $unit_stats $unit] unit_cells unit_flops unit_area
+  dict set unit_stats $unit [list [incr unit_cells] [expr {$unit_flops + $is_flop}] \
+                               [expr {$unit_area + $cell_area}]]
 }
 set macros [llength $macro_cells]
 puts $report [format "CELLS=%d" $cells]
+puts $report [format "FLOPS=%d" $flops]
 puts $report [format "MACROS=%d" $macros]
 puts $report [format "AREA_UM2=%.1f" $area]
+puts $report "UNIT_CELLS"
+puts $report [format "%-20s %9s %8s %12s" unit cells flops area_um2]
+foreach unit [lsort [dict keys $unit_stats]] {
+  lassign [dict get $unit_stats $unit] unit_cells unit_flops unit_area
+  puts $report [format "%-20s %9d %8d %12.1f" $unit $unit_cells $unit_flops $unit_area]
+}
+puts $report "END_UNIT_CELLS"
 
 # CONSTRAINT CHECK
 # Unclocked registers, unconstrained endpoints or loops would leave paths

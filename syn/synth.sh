@@ -41,7 +41,7 @@ if ! grep -q '^CHECK_SETUP=clean$' "$report"; then
   echo "synth: check_setup found unconstrained or unclocked paths, see $work/sta.log" >&2
   exit 1
 fi
-for key in CELLS MACROS AREA_UM2 WNS_WC_PS TNS_WC_PS; do
+for key in CELLS FLOPS MACROS AREA_UM2 WNS_WC_PS TNS_WC_PS; do
   if ! grep -q "^$key=-\?[0-9]" "$report"; then
     echo "synth: report lacks $key" >&2
     exit 1
@@ -62,13 +62,13 @@ if grep -q '^WNS_REG2REG_PS=none$' "$report"; then
     empty_ok="REG2REG UNITS"
   fi
 fi
-for section in PATHS REGISTERS REG2REG UNITS; do
+for section in PATHS REGISTERS REG2REG UNITS UNIT_CELLS; do
   if ! grep -q "^END_$section\$" "$report"; then
-    echo "synth: report lacks WORST_$section" >&2
+    echo "synth: report lacks section $section" >&2
     exit 1
   fi
-  rows=$(sed -n "/^WORST_$section\$/,/^END_$section\$/p" "$report" |
-    grep -vc '^WORST_\|^END_\|^rank \|^unit ' || true)
+  rows=$(sed -n "/^\(WORST_\)\?$section\$/,/^END_$section\$/p" "$report" |
+    grep -vc '^WORST_\|^END_\|^UNIT_CELLS$\|^rank \|^unit ' || true)
   if [[ $rows -eq 0 && " $empty_ok " != *" $section "* ]]; then
     echo "synth: WORST_$section is empty" >&2
     exit 1
