@@ -141,9 +141,38 @@ Slot states are invalid, need-fill, filling, valid and draining. An MSHR is free
 
 The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. The pending-write-back table keeps the address of every line from victim choice or recall readout until its acknowledge. No ReadUnique goes out for a line in the table, nor for a line with a recall between acceptance and response.
 
-The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. A recall accepted in a cycle makes its way busy for victim choice in that cycle. An op appended in the cycle of a recall readout stays in the chain, and the slot returns to need-fill. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
+Victim stage
+------------
 
-A recall of a held line blocks issue for the slot unless its first pass is owed, waits for the passes in flight to leave the write stage, reads all eight banks in one bubble cycle, writes the line back from its own staging with priority on the write lanes, and answers after the acknowledge. A recall that arrives while the slot's fill is still staged forces the victim readout and the fill words through with bubbles, lets the owed first pass run and then reads out. A remaining chain goes back to need-fill and reacquires after the response.
+Victim choice is split over the two append cycles. In the first cycle the tracker names the set of the op that will be in the second cycle (``look_valid``, ``look_set``), and the fill engine registers that set's eight ways: state, busy, watched, tag and the pLRU bits. In the second cycle the choice runs on these registers alone, and three masks remove ways that changed after the snapshot:
+
+- the way granted in the snapshot cycle, when it is in the same set, so two misses to one set in consecutive cycles never take the same way;
+- every way whose slot is busy in the current cycle, which catches a chain appended in the snapshot cycle;
+- every occupied way whose line matches an accepted recall, including a recall accepted in the current cycle.
+
+A way that is filling or draining in the snapshot is not free, and neither state can turn into valid or invalid without passing through one of the masks above, so the snapshot state is safe to use. A way that becomes free in the snapshot cycle is only seen one cycle later.
+
+When ``look_valid`` was low in the previous cycle, or the snapshot set differs from the set of the request, the ways are read from the directory in the same cycle, as before the split. The choice is then the same, and only the path is longer.
+
+The grant, the slot and the victim address come from the snapshot registers, so the directory allocation, the pending-write-back table and the MSHR queue see them early in the cycle. The recall engine no longer watches allocations, because victim choice never takes a way with an accepted recall.
+
+Recall
+------
+
+The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. A recall accepted in a cycle makes its way ineligible for victim choice in that cycle, and the way stays ineligible until the recall has drained and released it. The recall therefore always drains the line itself, and its watchers are woken with reason RECALL. An op appended in the cycle of a recall readout stays in the chain, and the slot returns to need-fill. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
+
+A recall of a held line blocks issue for the slot unless its first pass is owed, waits for the passes in flight to leave the write stage, reads all eight banks in one bubble cycle, writes the line back from its own staging with priority on the write lanes, and answers after the acknowledge. A remaining chain goes back to need-fill and reacquires after the response.
+
+Forced write-through
+--------------------
+
+A recall can find its slot still filling, with the fill words in staging and possibly the victim readout of the old line still owed. The recall engine must not wait for the fill path, so it forces the slot:
+
+- The recall engine drives ``force_valid`` and ``force_slot`` from the cycle after the lookup until the slot is valid.
+- Fill staging writes the forced slot's words ahead of every other slot, and write-back staging reads the forced slot's victim ahead of every other readout.
+- While a forced readout word or a forced fill word is waiting, the bank scheduler requests an issue bubble at once instead of after 8 cycles of starvation. Read holes and write holes are requested in the same way as for starvation, so a bubble already on its way is not repeated.
+
+Fill words still wait for the victim readout, so the order within the slot is unchanged. Once the words are written the slot becomes valid, the owed first pass issues, and the recall drains and reads out as for a held line.
 
 Budgets
 =======
@@ -167,8 +196,10 @@ Budgets
      - MSHR reuse every 41 cycles, 32 / 41 = 0.78
      - 0.76 to 0.78
    * - recall, 48 cycles
-     - lookup 2, first pass 1, drain 8, bubble and readout 2, ECC 1, lane 2, beats 2, staged fill forced through 4
-     - about 22
+     - lookup 2, forced write-through 10, first pass 1, drain 8, bubble and readout 2, ECC 1, lane 2, beats 2
+     - about 28
    * - barrier release, 8 cycles
      - ingress 1, RMW 3, pending 1, arbiter 1
      - 6
+
+The forced write-through of a staged slot takes 10 cycles in the worst case: 1 to register the force, 7 for the first bubble to reach the write stage, 1 to write the last fill word and 1 for the slot to become valid. The victim readout needs the read port only, which a bubble frees after 2 cycles, so it finishes inside the same 10 cycles. A recall of a line that is already valid skips these cycles.
