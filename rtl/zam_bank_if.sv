@@ -19,6 +19,10 @@ interface zam_bank_if
   logic [ZAM_WORDS-1:0][ZAM_WORD_W-1:0]  data;
   logic [ZAM_WORDS-1:0]                  data_poison;  // uncorrectable error in the word
 
+  // a word of the forced slot waits for a port, asks for issue bubbles
+  logic                                  forced_read_wait;
+  logic                                  forced_fill_wait;
+
   modport engine(
       output fill_valid,
       output fill_slot,
@@ -30,7 +34,9 @@ interface zam_bank_if
       input data_valid,
       input data_slot,
       input data,
-      input data_poison
+      input data_poison,
+      output forced_read_wait,
+      output forced_fill_wait
   );
 
   modport line_buffer(
@@ -44,6 +50,8 @@ interface zam_bank_if
       output data_valid,
       output data_slot,
       output data,
-      output data_poison
+      output data_poison,
+      input forced_read_wait,
+      input forced_fill_wait
   );
 endinterface

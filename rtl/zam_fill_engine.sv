@@ -176,7 +176,10 @@ module zam_fill_engine
 
   // VICTIM CHOICE
   zam_fill_victim u_victim (
+      .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .look_valid_i      (victim.look_valid),
+      .look_set_i        (victim.look_set),
       .req_valid_i       (victim.req_valid),
       .req_line_addr_i   (victim.req_line_addr),
       .grant_o           (victim.grant),
@@ -189,7 +192,9 @@ module zam_fill_engine
       .state_i           (dir.state),
       .tag_i             (dir.tag),
       .plru_i            (dir.plru),
-      .table_room_i      (table_room)
+      .table_room_i      (table_room),
+      .recall_valid_i    (recall_block_valid_i),
+      .recall_line_addr_i(recall_block_addr_i)
   );
 
   // PENDING-WRITE-BACK TABLE
@@ -297,6 +302,9 @@ module zam_fill_engine
       .fill_slot_o         (bank.fill_slot),
       .fill_data_o         (bank.fill_data),
       .fill_ready_i        (bank.fill_ready),
+      .force_valid_i       (residency.force_valid),
+      .force_slot_i        (residency.force_slot),
+      .forced_wait_o       (bank.forced_fill_wait),
       .ready_valid_o       (residency.ready_valid),
       .ready_slot_o        (residency.ready_slot),
       .readout_pending_o   (readout_pending)
@@ -318,6 +326,9 @@ module zam_fill_engine
       .read_ready_i        (bank.read_ready),
       .data_i              (bank.data),
       .data_poison_i       (bank.data_poison),
+      .force_valid_i       (residency.force_valid),
+      .force_slot_i        (residency.force_slot),
+      .forced_wait_o       (bank.forced_read_wait),
       .readout_done_valid_o(residency.readout_done_valid),
       .readout_done_slot_o (residency.readout_done_slot),
       .recall_valid_i      (recall_accept),

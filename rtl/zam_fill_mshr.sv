@@ -55,7 +55,10 @@ module zam_fill_mshr
   logic [ZAM_SLOTS-1:0] table_wait_q;  // held back by a write-back entry
   logic [ZAM_SLOTS-1:0] recall_wait_q;  // held back by a recall
   logic [ZAM_SLOTS-1:0] eligible;
-  logic [ZAM_SLOTS-1:0] pick_onehot;
+  logic [ZAM_SETS-1:0] set_eligible;
+  logic [ZAM_SETS-1:0] set_grant;
+  logic [ZAM_SET_W-1:0] pick_set;
+  logic [ZAM_SETS-1:0][ZAM_WAY_W-1:0] set_way;
   zam_tag_t pick_tag;
   zam_slot_t pick_slot;
   zam_line_addr_t pick_line_addr;
@@ -98,30 +101,45 @@ module zam_fill_mshr
 
   // PICK A WAITING LINE
   // The candidate register leaves the pick off the path from a freed MSHR
-  // to the request port.
+  // to the request port. The pick is round-robin over sets and, within the
+  // winning set, over its ways, which keeps each arbiter narrow.
   assign eligible = pending_q & ~table_wait_q & ~recall_wait_q;
   assign pick = (~candidate_valid_q | move | candidate_recalled) & (|eligible);
 
+  for (genvar set = 0; set < ZAM_SETS; set++) begin : g_pick_set
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The index output is used.
+    logic [ZAM_WAYS-1:0] way_grant;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign set_eligible[set] = |eligible[set*ZAM_WAYS+:ZAM_WAYS];
+
+    zam_rr_arb #(
+        .N(ZAM_WAYS)
+    ) u_way (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (eligible[set*ZAM_WAYS+:ZAM_WAYS]),
+        .advance_i    (pick && set_grant[set]),
+        .grant_o      (way_grant),
+        .grant_index_o(set_way[set])
+    );
+  end
+
   zam_rr_arb #(
-      .N(ZAM_SLOTS)
+      .N(ZAM_SETS)
   ) u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (eligible),
+      .req_i        (set_eligible),
       .advance_i    (pick),
-      .grant_o      (pick_onehot),
-      .grant_index_o(pick_slot)
+      .grant_o      (set_grant),
+      .grant_index_o(pick_set)
   );
 
-  // The tag is selected with the one-hot grant, in parallel with its index.
-  always_comb begin
-    pick_tag = '0;
-    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-      pick_tag = pick_tag | ({ZAM_TAG_W{pick_onehot[slot]}} & tag_i[slot]);
-    end
-  end
-
-  assign pick_line_addr = {pick_tag, pick_slot[ZAM_SLOT_W-1-:ZAM_SET_W]};
+  assign pick_slot = {pick_set, set_way[pick_set]};
+  assign pick_tag = tag_i[pick_slot];
+  assign pick_line_addr = {pick_tag, pick_set};
 
   // RECALL BLOCK
   // A candidate under recall goes back to waiting. Waiting lines are tried

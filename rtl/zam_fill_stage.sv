@@ -26,6 +26,11 @@ module zam_fill_stage
     output logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] fill_data_o,
     input  logic      [ZAM_WORDS-1:0]                 fill_ready_i,
 
+    // RECALL OF A STAGED SLOT
+    input  logic                                      force_valid_i,
+    input  zam_slot_t                                 force_slot_i,
+    output logic                                      forced_wait_o,
+
     // LINE READY
     output logic                      ready_valid_o,
     output zam_slot_t                 ready_slot_o,
@@ -68,6 +73,11 @@ module zam_fill_stage
   logic [ZAM_FILL_LANES-1:0] alloc_go;
   logic [BUFFERS-1:0] alloc;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_request;
+  logic [ZAM_WORDS-1:0][BUFFERS-1:0] forced_request;
+  logic [ZAM_WORDS-1:0][BUFFERS-1:0] age_request;
+  logic [ZAM_WORDS-1:0] forced_any;
+  logic [ZAM_WORDS-1:0] offer_forced;
+  logic [BUFFERS-1:0] forced;
   logic [ZAM_WORDS-1:0][INDEX_W-1:0] bank_index;
   logic [ZAM_WORDS-1:0] bank_write;
   logic [ZAM_WORDS-1:0] offer_load;
@@ -133,11 +143,23 @@ module zam_fill_stage
 
   assign room_o = int'(free_next) >= int'(ZAM_FILL_LANES);
 
+  // FORCED SLOT
+  // The bank scheduler asks for issue bubbles while any word of the forced
+  // slot is still in staging, also before its victim readout is done, so the
+  // first hole reaches the write stage as early as possible.
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_forced
+    assign forced[index] = force_valid_i & valid_q[index] & (slot_q[index] == force_slot_i);
+  end
+
+  assign forced_wait_o = rst_ni & (|forced);
+
   // BANK WRITES
   // Each bank offers one word from a register, so the line buffer sees the
   // slot and the data straight from flops. The offer is refilled from the
   // oldest buffer that holds a word for the bank and whose slot has been read
-  // out, leaving out the word already on offer.
+  // out, leaving out the word already on offer. Words of the forced slot go
+  // first and replace an unaccepted offer of another slot, which stays in
+  // its buffer and is offered again later.
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_bank
     localparam int unsigned HALF = bank / ZAM_WORDS_PER_BEAT;
     localparam int unsigned WORD = bank % ZAM_WORDS_PER_BEAT;
@@ -146,13 +168,19 @@ module zam_fill_stage
       assign bank_request[bank][index] = valid_q[index] & go_q[index]
           & (beat_q[index] == 1'(HALF)) & waiting_q[index][WORD]
           & ~(offer_valid_q[bank] & (offer_index_q[bank] == INDEX_W'(index)));
+      assign forced_request[bank][index] = bank_request[bank][index] & forced[index];
     end
+
+    assign forced_any[bank] = |forced_request[bank];
+    assign age_request[bank] = forced_any[bank] ? forced_request[bank] : bank_request[bank];
+    assign offer_forced[bank] = forced[offer_index_q[bank]];
 
     assign fill_valid_o[bank] = rst_ni & offer_valid_q[bank];
     assign fill_slot_o[bank]  = slot_q[offer_index_q[bank]];
     assign fill_data_o[bank]  = data_q[offer_index_q[bank]][WORD];
     assign bank_write[bank]   = fill_valid_o[bank] & fill_ready_i[bank];
-    assign offer_load[bank]   = ~offer_valid_q[bank] | fill_ready_i[bank];
+    assign offer_load[bank]   = ~offer_valid_q[bank] | fill_ready_i[bank]
+        | (forced_any[bank] & ~offer_forced[bank]);
   end
 
   zam_fill_age #(
@@ -164,7 +192,7 @@ module zam_fill_stage
       .rst_ni       (rst_ni),
       .alloc_valid_i(beat_valid_i),
       .alloc_index_i(alloc_index),
-      .request_i    (bank_request),
+      .request_i    (age_request),
       .grant_o      (bank_grant),
       .grant_index_o(bank_index)
   );

@@ -23,6 +23,11 @@ module zam_fill_wb_stage
     input  logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] data_i,
     input  logic      [ZAM_WORDS-1:0]                 data_poison_i,
 
+    // RECALL OF A STAGED SLOT
+    input  logic      force_valid_i,
+    input  zam_slot_t force_slot_i,
+    output logic      forced_wait_o,
+
     // READOUT DONE
     output logic      readout_done_valid_o,
     output zam_slot_t readout_done_slot_o,
@@ -72,6 +77,9 @@ module zam_fill_wb_stage
   logic alloc;
   logic [INDEX_W-1:0] alloc_entry;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_request;
+  logic [ZAM_WORDS-1:0][BUFFERS-1:0] forced_request;
+  logic [ZAM_WORDS-1:0][BUFFERS-1:0] age_request;
+  logic [BUFFERS-1:0] forced;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_grant;
   logic [ZAM_WORDS-1:0][BUFFER_W-1:0] bank_index;
   logic [ZAM_WORDS-1:0] bank_read;
@@ -98,18 +106,31 @@ module zam_fill_wb_stage
   assign alloc = readout_valid_i & readout_ready_o;
   assign alloc_entry = INDEX_W'(alloc_index);
 
+  // FORCED SLOT
+  for (genvar index = 0; index < BUFFERS; index++) begin : g_forced
+    assign forced[index] = force_valid_i & valid_q[index] & (read_waiting_q[index] != '0)
+        & (slot_q[index] == force_slot_i);
+  end
+
+  assign forced_wait_o = rst_ni & (|forced);
+
   // BANK READS
+  // The forced slot's victim is read ahead of older readouts.
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_bank
     for (genvar index = 0; index < BUFFERS; index++) begin : g_request
       assign bank_request[bank][index] = valid_q[index] & read_waiting_q[index][bank];
+      assign forced_request[bank][index] = bank_request[bank][index] & forced[index];
     end
+
+    assign age_request[bank] = (|forced_request[bank]) ? forced_request[bank] : bank_request[bank];
 
     assign read_valid_o[bank] = rst_ni & (|bank_request[bank]);
     assign read_slot_o[bank] = slot_q[bank_index[bank]];
     assign bank_read[bank] = read_valid_o[bank] & read_ready_i[bank];
   end
 
-  // Oldest readout first, so victim lines leave staging in order.
+  // Oldest readout first, so victim lines leave staging in order unless a
+  // recall forces one ahead.
   zam_fill_age #(
       .N     (BUFFERS),
       .PORTS (ZAM_WORDS),
@@ -119,7 +140,7 @@ module zam_fill_wb_stage
       .rst_ni       (rst_ni),
       .alloc_valid_i(alloc),
       .alloc_index_i(alloc_index),
-      .request_i    (bank_request),
+      .request_i    (age_request),
       .grant_o      (bank_grant),
       .grant_index_o(bank_index)
   );

@@ -46,6 +46,10 @@ module zam_lb_bank_sched
     input logic [ZAM_SLOTS-1:0] readout_wait_i,
     input logic                 wake_starve_i,
 
+    // FORCED SLOT OF A RECALL
+    input logic forced_read_wait_i,
+    input logic forced_fill_wait_i,
+
     // BANK ARRAY
     output logic      [ZAM_WORDS-1:0]                  rd_en_o,
     output zam_slot_t [ZAM_WORDS-1:0]                  rd_slot_o,
@@ -230,7 +234,8 @@ module zam_lb_bank_sched
   // ISSUE BUBBLE
   // A bubble sent in cycle t empties the read stage in t+2 and the write stage
   // in t+7. The history holds back a new request while an earlier bubble is
-  // still on its way to the port that needs it.
+  // still on its way to the port that needs it. Words of a slot forced by a
+  // recall ask at once rather than after the starvation limit.
   logic                    recall_blocked;
   logic                    bubble_q;
   logic [HOLE_HISTORY-1:0] bubble_history_q;
@@ -242,8 +247,8 @@ module zam_lb_bank_sched
   assign read_hole_coming = bubble_q | bubble_history_q[0];
   assign write_hole_coming = bubble_q | (|bubble_history_q);
   assign recall_blocked = |(recall_read_valid_i & ~recall_read_ready_o);
-  assign need_read_hole = recall_blocked | (|read_starved);
-  assign need_write_hole = (|fill_starved) | wake_starve_i;
+  assign need_read_hole = recall_blocked | (|read_starved) | forced_read_wait_i;
+  assign need_write_hole = (|fill_starved) | wake_starve_i | forced_fill_wait_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -192,6 +192,8 @@ module zam_line_buffer
       .recall_data_o       (recall_bank.data),
       .recall_data_poison_o(recall_bank.data_poison),
       .readout_wait_i      (readout_wait),
+      .forced_read_wait_i  (bank.forced_read_wait),
+      .forced_fill_wait_i  (bank.forced_fill_wait),
       .wake_starve_i       (wake_starve),
       .rd_en_o             (rd_en),
       .rd_slot_o           (rd_slot),

@@ -19,8 +19,11 @@ module zam_recall_engine
     // The pLRU state belongs to victim choice.
           zam_dir_if.observer dir,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               alloc_valid_i,  // victim choice takes a slot
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Victim choice never takes a recalled way, the checker holds it to that.
+    input logic               alloc_valid_i,
     input zam_slot_t          alloc_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // TRACKER
     output logic [ZAM_SLOTS-1:0] recall_block_o,
@@ -168,7 +171,6 @@ module zam_recall_engine
   logic      [ZAM_WAY_W-1:0] held_index;
   logic                      held_found;
   zam_slot_t                 held_slot;
-  logic                      held_taken;
   logic                      lookup_ack;
 
   assign lookup_set = zam_set_of(lookup2_addr_q);
@@ -192,13 +194,9 @@ module zam_recall_engine
   );
 
   assign held_slot  = {lookup_set, held_index};
-  assign held_taken = alloc_valid_i && (alloc_slot_i == held_slot);
   assign lookup_ack = ack_seen_q[lookup2_entry_q] || ack_now[lookup2_entry_q];
 
   // DRAIN
-  // A victim choice that takes the slot before the drain turns the recall
-  // into a wait for that victim's acknowledge.
-  logic   [ZAM_RECALLS-1:0] slot_taken;
   logic   [ZAM_RECALLS-1:0] slot_quiet;
   logic   [ZAM_RECALLS-1:0] drain_ready;
   entry_t                   drain_index;
@@ -207,11 +205,9 @@ module zam_recall_engine
   for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_drain
     zam_slot_t slot;
     assign slot = slot_q[entry];
-    assign slot_taken[entry] = alloc_valid_i && (alloc_slot_i == slot);
     assign slot_quiet[entry] = (dir.state[slot] == ZAM_SLOT_VALID) && !first_pass_owed_i[slot]
         && inflight_zero_i[slot];
-    assign drain_ready[entry] = (state_q[entry] == BLOCK) && slot_quiet[entry]
-        && !slot_taken[entry];
+    assign drain_ready[entry] = (state_q[entry] == BLOCK) && slot_quiet[entry];
   end
 
   zam_find_first #(
@@ -224,6 +220,45 @@ module zam_recall_engine
 
   assign residency.drain_valid = rst_ni && drain_found;
   assign residency.drain_slot  = slot_q[drain_index];
+
+  // FORCED WRITE-THROUGH
+  // A blocked slot that is not yet valid still has its fill words or its
+  // victim readout in the fill engine. The recall must not wait behind other
+  // fills, so the slot is named to the fill engine, which writes it through
+  // first and asks for issue bubbles. One slot is forced at a time.
+  logic      [ZAM_RECALLS-1:0] staged;
+  entry_t                      force_index;
+  logic                        force_found;
+  logic                        force_valid_q;
+  zam_slot_t                   force_slot_q;
+
+  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_staged
+    assign staged[entry] = (state_q[entry] == BLOCK)
+        && (dir.state[slot_q[entry]] == ZAM_SLOT_FILLING);
+  end
+
+  zam_find_first #(
+      .N(ZAM_RECALLS)
+  ) u_force (
+      .in_i   (staged),
+      .index_o(force_index),
+      .found_o(force_found)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      force_valid_q <= 1'b0;
+    end else begin
+      force_valid_q <= force_found;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    force_slot_q <= slot_q[force_index];
+  end
+
+  assign residency.force_valid = rst_ni && force_valid_q;
+  assign residency.force_slot  = force_slot_q;
 
   // READOUT
   // One entry owns the read port until every bank has taken its read.
@@ -275,6 +310,8 @@ module zam_recall_engine
   assign recall_bank.fill_valid = '0;
   assign recall_bank.fill_slot  = '0;
   assign recall_bank.fill_data  = '0;
+  assign recall_bank.forced_read_wait = 1'b0;
+  assign recall_bank.forced_fill_wait = 1'b0;
 
   // READOUT RETURN
   // Each drained slot belongs to one entry, so returned words find their entry by slot.
@@ -413,11 +450,10 @@ module zam_recall_engine
           end
         end
 
-        // The table is checked first. A slot taken as a victim in this
-        // cycle has just put the line into the table.
+        // The table is checked first.
         LOOKUP: begin
           if (lookup2_valid_q && (lookup2_entry_q == ENTRY_W'(entry))) begin
-            if (wb_table_hit_i || (held_found && held_taken)) begin
+            if (wb_table_hit_i) begin
               state_d[entry] = WAIT_ACK;
             end else if (held_found) begin
               state_d[entry] = BLOCK;
@@ -430,9 +466,7 @@ module zam_recall_engine
         end
 
         BLOCK: begin
-          if (slot_taken[entry]) begin
-            state_d[entry] = WAIT_ACK;
-          end else if (drain_found && (drain_index == ENTRY_W'(entry))) begin
+          if (drain_found && (drain_index == ENTRY_W'(entry))) begin
             state_d[entry] = READ;
             requested_d[entry] = '0;
             got_d[entry] = '0;

@@ -26,6 +26,10 @@ interface zam_residency_if
   zam_slot_t             release_slot;
   logic                  release_refill;  // a chain remains, back to need-fill
 
+  // recall of a staged slot, its victim readout and fill words go first
+  logic                  force_valid;
+  zam_slot_t             force_slot;
+
   modport source(
       output filling_valid,
       output filling_slot,
@@ -35,7 +39,9 @@ interface zam_residency_if
       output ready_valid,
       output ready_slot,
       output readout_done_valid,
-      output readout_done_slot
+      output readout_done_slot,
+      input force_valid,
+      input force_slot
   );
 
   modport recall(
@@ -43,7 +49,9 @@ interface zam_residency_if
       output drain_slot,
       output release_valid,
       output release_slot,
-      output release_refill
+      output release_refill,
+      output force_valid,
+      output force_slot
   );
 
   modport sink(
@@ -60,6 +68,8 @@ interface zam_residency_if
       input drain_slot,
       input release_valid,
       input release_slot,
-      input release_refill
+      input release_refill,
+      input force_valid,
+      input force_slot
   );
 endinterface

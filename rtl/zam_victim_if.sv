@@ -2,6 +2,10 @@
 interface zam_victim_if
   import zam_pkg::*;
 ();
+  // set of the op that will be in the request cycle next
+  logic                 look_valid;
+  logic [ZAM_SET_W-1:0] look_set;
+
   logic                 req_valid;
   zam_line_addr_t       req_line_addr;
   logic                 grant;         // combinational, a way is free and the write-back table has room
@@ -13,6 +17,8 @@ interface zam_victim_if
   logic [ZAM_SLOTS-1:0] slot_busy;
 
   modport tracker(
+      output look_valid,
+      output look_set,
       output req_valid,
       output req_line_addr,
       input grant,
@@ -23,6 +29,8 @@ interface zam_victim_if
   );
 
   modport fill(
+      input look_valid,
+      input look_set,
       input req_valid,
       input req_line_addr,
       output grant,

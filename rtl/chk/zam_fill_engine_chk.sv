@@ -63,6 +63,10 @@ module zam_fill_engine_chk
     input zam_slot_t [ZAM_WORDS-1:0] data_slot,
     input logic      [ZAM_WORDS-1:0] read_expected,
     input logic      [ZAM_SLOTS-1:0] readout_pending,
+    input logic                      forced_read_wait,
+    input logic                      forced_fill_wait,
+    input logic                      force_valid,
+    input zam_slot_t                 force_slot,
 
     // RESIDENCY
     input logic                                          filling_valid,
@@ -196,6 +200,8 @@ module zam_fill_engine_chk
       && !perf_write_back_o);
 
   // VICTIM CHOICE
+  logic grant_recalled;
+
   a_grant_in_set :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant |-> slot[ZAM_SLOT_W-1-:ZAM_SET_W] == zam_set_of(
@@ -221,6 +227,24 @@ module zam_fill_engine_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc |-> $countones(
       table_valid
   ) + RESERVE < ZAM_WB_ENTRIES && !table_valid[victim_tag]);
+
+  // A way whose line has an accepted recall is left for the recall to drain.
+  always_comb begin
+    grant_recalled = 1'b0;
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      if (recall_block_valid_i[index] && state[slot] != ZAM_SLOT_INVALID
+          && recall_block_addr_i[index] == {tag[slot], slot[ZAM_SLOT_W-1-:ZAM_SET_W]}) begin
+        grant_recalled = 1'b1;
+      end
+    end
+  end
+
+  a_grant_not_recalled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !grant_recalled);
+
+  a_no_second_alloc_of_way :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit |=> !(commit && slot == $past(slot)));
 
   a_commit_is_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit == (req_valid && grant));
@@ -440,6 +464,20 @@ module zam_fill_engine_chk
     ));
   end
 
+  // FORCED SLOT
+  a_forced_wait_needs_force :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forced_read_wait || forced_fill_wait |-> force_valid);
+
+  // A bank that has a forced word waiting takes no write of another slot
+  // once the forced word is on offer.
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_bank
+    a_forced_offer_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        force_valid && fill_valid[bank] && fill_slot[bank] == force_slot && !fill_ready[bank]
+        ##1 force_valid && $stable(force_slot) |-> fill_valid[bank] && fill_slot[bank] == force_slot);
+  end
+
   // RESIDENCY
   a_filling_own_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -539,6 +577,10 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .data_slot            (bank.data_slot),
     .read_expected        (read_expected),
     .readout_pending      (readout_pending),
+    .forced_read_wait     (bank.forced_read_wait),
+    .forced_fill_wait     (bank.forced_fill_wait),
+    .force_valid          (residency.force_valid),
+    .force_slot           (residency.force_slot),
     .filling_valid        (residency.filling_valid),
     .filling_slot         (residency.filling_slot),
     .held_valid           (residency.held_valid),

@@ -34,6 +34,10 @@ module zam_recall_engine_chk
     input logic                      release_valid,
     input zam_slot_t                 release_slot,
     input logic                      release_refill,
+    input logic                      force_valid,
+    input zam_slot_t                 force_slot,
+    input logic                      alloc_valid_i,
+    input zam_slot_t                 alloc_slot_i,
 
     // FILL ENGINE
     input logic           [ZAM_RECALLS-1:0]                 recall_block_valid_o,
@@ -88,11 +92,14 @@ module zam_recall_engine_chk
   logic                                  lrq_waiting_q;
   logic                                  lrq_new;
   zam_line_addr_t                        drain_line;
+  zam_line_addr_t                        alloc_line;
+  logic                                  alloc_recalled;
 
   assign accept = rcq_valid_i && rcq_ready_o;
   assign rcs_done = rcs_valid_o && rcs_ready_i;
   assign lrq_new = lrq_valid_i && !lrq_waiting_q;
   assign drain_line = {tag[drain_slot], drain_slot[ZAM_SLOT_W-1-:ZAM_SET_W]};
+  assign alloc_line = {tag[alloc_slot_i], alloc_slot_i[ZAM_SLOT_W-1-:ZAM_SET_W]};
 
   always_comb begin
     held_now = 1'b0;
@@ -103,6 +110,7 @@ module zam_recall_engine_chk
         held_now = 1'b1;
       end
     end
+    alloc_recalled = accept && (rcq_addr_i == alloc_line);
     open_count = 0;
     for (int index = 0; index < ZAM_RECALLS; index++) begin
       open_count += int'(open_q[index]);
@@ -110,6 +118,9 @@ module zam_recall_engine_chk
       rcs_match[index] = open_q[index] && line_q[index] == rcs_addr_o;
       lrq_match[index] = open_q[index] && line_q[index] == lrq_addr_i;
       drain_match[index] = open_q[index] && line_q[index] == drain_line;
+      if (open_q[index] && line_q[index] == alloc_line) begin
+        alloc_recalled = 1'b1;
+      end
       block_cover_accept[index] = recall_block_valid_o[index]
           && recall_block_addr_o[index] == rcq_addr_i;
     end
@@ -265,6 +276,24 @@ module zam_recall_engine_chk
       drain_valid |-> state[drain_slot] == ZAM_SLOT_VALID && inflight_zero_i[drain_slot]
       && !first_pass_owed_i[drain_slot]);
 
+  // Victim choice leaves a line under recall alone from the acceptance on.
+  a_no_victim_of_recalled_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i && state[alloc_slot_i] != ZAM_SLOT_INVALID |-> !alloc_recalled);
+
+  // Only a blocked slot is forced, and it is read out only after its fill
+  // words are all in the banks and the force has ended.
+  a_force_of_blocked_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      force_valid |-> recall_block_o[force_slot] && state[force_slot] != ZAM_SLOT_DRAINING);
+
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_read
+    a_readout_after_forced_fill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_valid[bank] |-> state[read_slot[bank]] == ZAM_SLOT_DRAINING
+        && !(force_valid && force_slot == read_slot[bank]));
+  end
+
   a_drain_of_recalled_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_valid |-> drain_match != '0);
 
@@ -349,6 +378,10 @@ bind zam_recall_engine zam_recall_engine_chk u_zam_recall_engine_chk (
     .release_valid        (residency.release_valid),
     .release_slot         (residency.release_slot),
     .release_refill       (residency.release_refill),
+    .force_valid          (residency.force_valid),
+    .force_slot           (residency.force_slot),
+    .alloc_valid_i        (alloc_valid_i),
+    .alloc_slot_i         (alloc_slot_i),
     .recall_block_valid_o (recall_block_valid_o),
     .recall_block_addr_o  (recall_block_addr_o),
     .recall_wb_valid_o    (recall_wb_valid_o),

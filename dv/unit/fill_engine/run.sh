@@ -38,7 +38,7 @@ for seed in 1 2 3; do
     > "run_$seed.log" 2>&1
   status=$?
   set -e
-  grep -vE '^- ' "run_$seed.log" | grep -E 'miss stream|paired|grants|FAIL|Assertion|passed' | sed "s/^/seed $seed: /" || true
+  grep -vE '^- ' "run_$seed.log" | grep -E 'miss stream|paired|grants|forced|FAIL|Assertion|passed' | sed "s/^/seed $seed: /" || true
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "run_$seed.log" | tail -n 1 || true)
   if [ -z "$line" ]; then
     tail -n 20 "run_$seed.log"

@@ -351,7 +351,8 @@ module tb_recall;
       slot_busy[slot] = busy(slot);
     end
 
-    // victim choice for a miss, as the fill engine would grant it
+    // victim choice for a miss, as the fill engine would grant it, leaving
+    // out a way whose line has an accepted recall, also one accepted now
     alloc_valid = 1'b0;
     if (rst_n && chance(p_alloc)) begin
       line_t line = pool_line();
@@ -365,7 +366,12 @@ module tb_recall;
               ) < VICTIM_LIMIT)) && !busy(
                   slot
               )) begin
-            candidates.push_back(slot);
+            if (st[slot] != T_INVALID && (rec.exists(line_of(slot))
+                || (offer && rcq_ready && offer_addr == line_of(slot)))) begin
+              races++;
+            end else begin
+              candidates.push_back(slot);
+            end
           end
         end
         if (candidates.size() > 0) begin
@@ -609,7 +615,7 @@ module tb_recall;
         cur.delete(victim);
         if (rec.exists(victim)) begin
           rec[victim].wbs++;
-          races++;
+          fail($sformatf("victim choice took line %h under recall", victim));
         end
       end
       st[slot] = T_NEED;
@@ -839,7 +845,7 @@ module tb_recall;
     sets_used = 2;
     tags_used = 16;
     run(4000);
-    require(races > 0, "victim choice between acceptance and drain");
+    require(races > 0, "victim choice passing over a way under recall");
   endtask
 
   task automatic test_full();
@@ -953,7 +959,7 @@ module tb_recall;
     settle();
 
     $display(
-        "recalls: %0d written back, %0d not present, %0d held, %0d drains, %0d refills, %0d victim races, %0d near fills",
+        "recalls: %0d written back, %0d not present, %0d held, %0d drains, %0d refills, %0d ways passed over for a recall, %0d near fills",
         answered_wb, answered_np, held_recalls, drains, refills, races, either_cases);
     $display("cases: %0d acknowledges at acceptance, %0d after the last beat, %0d stalled cycles",
              ack_at_accept, after_beat, rcq_stalls);
