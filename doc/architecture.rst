@@ -144,17 +144,17 @@ The unit holds a line from the acceptance of its last fill beat until the acknow
 Victim stage
 ------------
 
-Victim choice is split over the two append cycles. In the first cycle the tracker names the set of the op that will be in the second cycle (``look_valid``, ``look_set``), and the fill engine registers that set's eight ways: state, busy, watched, tag and the pLRU bits. In the second cycle the choice runs on these registers alone, and three masks remove ways that changed after the snapshot:
+Victim choice is split over the two append cycles. In the first cycle the tracker names the set of the op that will be in the second cycle (``look_valid``, ``look_set``), and the fill engine registers that set's eight ways: directory state, watched bit and tag, and the set's pLRU bits. In the second cycle the choice runs on these registers, and three masks remove ways that changed after the snapshot:
 
 - the way granted in the snapshot cycle, when it is in the same set, so two misses to one set in consecutive cycles never take the same way;
 - every way whose slot is busy in the current cycle, which catches a chain appended in the snapshot cycle;
 - every occupied way whose line matches an accepted recall, including a recall accepted in the current cycle.
 
-A way that is filling or draining in the snapshot is not free, and neither state can turn into valid or invalid without passing through one of the masks above, so the snapshot state is safe to use. A way that becomes free in the snapshot cycle is only seen one cycle later.
+The need-fill, filling and draining states are read live as well, so a way that becomes valid in the snapshot cycle is offered at once. A way that is valid or invalid in the snapshot leaves those states only through a grant, a new chain or a drain, and a drain needs an accepted recall, so each change is caught by a mask and the snapshot tag is still the tag of the line in the way.
 
 When ``look_valid`` was low in the previous cycle, or the snapshot set differs from the set of the request, the ways are read from the directory in the same cycle, as before the split. The choice is then the same, and only the path is longer.
 
-The grant, the slot and the victim address come from the snapshot registers, so the directory allocation, the pending-write-back table and the MSHR queue see them early in the cycle. The recall engine no longer watches allocations, because victim choice never takes a way with an accepted recall.
+Only the busy bits, the busy states and the recall addresses are read live, selected by the set of the registered request, so the grant, the slot and the victim address settle early in the cycle for the directory allocation, the pending-write-back table and the MSHR queue. The recall engine no longer watches allocations, because victim choice never takes a way with an accepted recall.
 
 Recall
 ------
@@ -168,7 +168,7 @@ Forced write-through
 
 A recall can find its slot still filling, with the fill words in staging and possibly the victim readout of the old line still owed. The recall engine must not wait for the fill path, so it forces the slot:
 
-- The recall engine drives ``force_valid`` and ``force_slot`` from the cycle after the lookup until the slot is valid.
+- Each recall entry drives its own ``force_valid`` and ``force_slot`` from the cycle after it finds its slot filling until the slot is valid, so several staged slots are forced at once.
 - Fill staging writes the forced slot's words ahead of every other slot, and write-back staging reads the forced slot's victim ahead of every other readout.
 - While a forced readout word or a forced fill word is waiting, the bank scheduler requests an issue bubble at once instead of after 8 cycles of starvation. Read holes and write holes are requested in the same way as for starvation, so a bubble already on its way is not repeated.
 

@@ -238,7 +238,9 @@ interface specification.
 7. An acknowledge of L in the cycle a recall of L is accepted completes that
    recall: it is answered "written back".
 8. A recall accepted in a cycle makes the way it drains busy for victim
-   choice in that same cycle.
+   choice in that same cycle. The RTL keeps the way out of victim choice
+   until the response handshake, which is one of the choices the model
+   allows.
 9. An op appended to a slot in the cycle of the slot's recall readout stays
    in the chain, and the slot goes back to need-fill.
 10. The first-pass-owed bit is set when the last fill beat is accepted and

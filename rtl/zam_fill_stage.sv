@@ -27,8 +27,8 @@ module zam_fill_stage
     input  logic      [ZAM_WORDS-1:0]                 fill_ready_i,
 
     // RECALL OF A STAGED SLOT
-    input  logic                                      force_valid_i,
-    input  zam_slot_t                                 force_slot_i,
+    input  logic      [ZAM_RECALLS-1:0] force_valid_i,
+    input  zam_slot_t [ZAM_RECALLS-1:0] force_slot_i,
     output logic                                      forced_wait_o,
 
     // LINE READY
@@ -148,7 +148,11 @@ module zam_fill_stage
   // slot is still in staging, also before its victim readout is done, so the
   // first hole reaches the write stage as early as possible.
   for (genvar index = 0; index < BUFFERS; index++) begin : g_forced
-    assign forced[index] = force_valid_i & valid_q[index] & (slot_q[index] == force_slot_i);
+    logic [ZAM_RECALLS-1:0] match;
+    for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_entry
+      assign match[entry] = force_valid_i[entry] & (slot_q[index] == force_slot_i[entry]);
+    end
+    assign forced[index] = valid_q[index] & (|match);
   end
 
   assign forced_wait_o = rst_ni & (|forced);

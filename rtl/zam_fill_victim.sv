@@ -33,7 +33,6 @@ module zam_fill_victim
   logic                                 snap_valid_q;
   logic     [ZAM_SET_W-1:0]             snap_set_q;
   logic     [ ZAM_WAYS-1:0]             snap_invalid_q;
-  logic     [ ZAM_WAYS-1:0]             snap_busy_q;  // filling, draining or need-fill
   logic     [ ZAM_WAYS-1:0]             snap_watched_q;
   zam_tag_t [ ZAM_WAYS-1:0]             snap_tag_q;
   logic     [ZAM_PLRU_W-1:0]            snap_plru_q;
@@ -88,7 +87,6 @@ module zam_fill_victim
       slot = {look_set_i, ZAM_WAY_W'(index)};
       state = state_i[slot];
       snap_invalid_q[index] <= state == ZAM_SLOT_INVALID;
-      snap_busy_q[index] <= (state != ZAM_SLOT_INVALID) && (state != ZAM_SLOT_VALID);
       snap_watched_q[index] <= slot_watched_i[slot];
       snap_tag_q[index] <= tag_i[slot];
     end
@@ -96,6 +94,8 @@ module zam_fill_victim
 
   // LIVE WAYS
   // Without a snapshot for this set the ways are read in the request cycle.
+  // The busy states are always read live, so a way that becomes valid in the
+  // snapshot cycle is offered at once.
   assign set = zam_set_of(req_line_addr_i);
   assign use_snapshot = snap_valid_q && (snap_set_q == set);
 
@@ -133,8 +133,7 @@ module zam_fill_victim
     end
 
     assign way_recalled[index] = !way_invalid[index] && (|recall_match);
-    assign way_busy[index] = slot_busy_i[{set, ZAM_WAY_W'(index)}]
-        || (use_snapshot ? snap_busy_q[index] : live_state_busy[index])
+    assign way_busy[index] = slot_busy_i[{set, ZAM_WAY_W'(index)}] || live_state_busy[index]
         || way_granted[index] || way_recalled[index];
   end
 

@@ -24,8 +24,8 @@ module zam_fill_wb_stage
     input  logic      [ZAM_WORDS-1:0]                 data_poison_i,
 
     // RECALL OF A STAGED SLOT
-    input  logic      force_valid_i,
-    input  zam_slot_t force_slot_i,
+    input  logic      [ZAM_RECALLS-1:0] force_valid_i,
+    input  zam_slot_t [ZAM_RECALLS-1:0] force_slot_i,
     output logic      forced_wait_o,
 
     // READOUT DONE
@@ -108,8 +108,11 @@ module zam_fill_wb_stage
 
   // FORCED SLOT
   for (genvar index = 0; index < BUFFERS; index++) begin : g_forced
-    assign forced[index] = force_valid_i & valid_q[index] & (read_waiting_q[index] != '0)
-        & (slot_q[index] == force_slot_i);
+    logic [ZAM_RECALLS-1:0] match;
+    for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_entry
+      assign match[entry] = force_valid_i[entry] & (slot_q[index] == force_slot_i[entry]);
+    end
+    assign forced[index] = valid_q[index] & (read_waiting_q[index] != '0) & (|match);
   end
 
   assign forced_wait_o = rst_ni & (|forced);

@@ -225,39 +225,29 @@ module zam_recall_engine
   // A blocked slot that is not yet valid still has its fill words or its
   // victim readout in the fill engine. The recall must not wait behind other
   // fills, so the slot is named to the fill engine, which writes it through
-  // first and asks for issue bubbles. One slot is forced at a time.
+  // first and asks for issue bubbles.
   logic      [ZAM_RECALLS-1:0] staged;
-  entry_t                      force_index;
-  logic                        force_found;
-  logic                        force_valid_q;
-  zam_slot_t                   force_slot_q;
+  logic      [ZAM_RECALLS-1:0] force_valid_q;
+  zam_slot_t [ZAM_RECALLS-1:0] force_slot_q;
 
   for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_staged
     assign staged[entry] = (state_q[entry] == BLOCK)
         && (dir.state[slot_q[entry]] == ZAM_SLOT_FILLING);
   end
 
-  zam_find_first #(
-      .N(ZAM_RECALLS)
-  ) u_force (
-      .in_i   (staged),
-      .index_o(force_index),
-      .found_o(force_found)
-  );
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      force_valid_q <= 1'b0;
+      force_valid_q <= '0;
     end else begin
-      force_valid_q <= force_found;
+      force_valid_q <= staged;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    force_slot_q <= slot_q[force_index];
+    force_slot_q <= slot_q;
   end
 
-  assign residency.force_valid = rst_ni && force_valid_q;
+  assign residency.force_valid = rst_ni ? force_valid_q : '0;
   assign residency.force_slot  = force_slot_q;
 
   // READOUT

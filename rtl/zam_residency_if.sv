@@ -26,9 +26,9 @@ interface zam_residency_if
   zam_slot_t             release_slot;
   logic                  release_refill;  // a chain remains, back to need-fill
 
-  // recall of a staged slot, its victim readout and fill words go first
-  logic                  force_valid;
-  zam_slot_t             force_slot;
+  // recalls of staged slots, their victim readouts and fill words go first
+  logic [ZAM_RECALLS-1:0]       force_valid;
+  zam_slot_t [ZAM_RECALLS-1:0]  force_slot;
 
   modport source(
       output filling_valid,

@@ -65,8 +65,8 @@ module zam_fill_engine_chk
     input logic      [ZAM_SLOTS-1:0] readout_pending,
     input logic                      forced_read_wait,
     input logic                      forced_fill_wait,
-    input logic                      force_valid,
-    input zam_slot_t                 force_slot,
+    input logic      [ZAM_RECALLS-1:0] force_valid,
+    input zam_slot_t [ZAM_RECALLS-1:0] force_slot,
 
     // RESIDENCY
     input logic                                          filling_valid,
@@ -464,18 +464,25 @@ module zam_fill_engine_chk
     ));
   end
 
-  // FORCED SLOT
+  // FORCED SLOTS
+  function automatic logic is_forced(zam_slot_t slot_index);
+    for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+      if (force_valid[entry] && force_slot[entry] == slot_index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   a_forced_wait_needs_force :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      forced_read_wait || forced_fill_wait |-> force_valid);
+      forced_read_wait || forced_fill_wait |-> force_valid != '0);
 
-  // A bank that has a forced word waiting takes no write of another slot
-  // once the forced word is on offer.
+  // An offered word of a forced slot is not replaced before it is written.
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_bank
     a_forced_offer_kept :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        force_valid && fill_valid[bank] && fill_slot[bank] == force_slot && !fill_ready[bank]
-        ##1 force_valid && $stable(force_slot) |-> fill_valid[bank] && fill_slot[bank] == force_slot);
+        fill_valid[bank] && is_forced(fill_slot[bank]) && !fill_ready[bank]
+        ##1 is_forced($past(fill_slot[bank]))
+        |-> fill_valid[bank] && fill_slot[bank] == $past(fill_slot[bank]));
   end
 
   // RESIDENCY

@@ -34,8 +34,8 @@ module zam_recall_engine_chk
     input logic                      release_valid,
     input zam_slot_t                 release_slot,
     input logic                      release_refill,
-    input logic                      force_valid,
-    input zam_slot_t                 force_slot,
+    input logic      [ZAM_RECALLS-1:0] force_valid,
+    input zam_slot_t [ZAM_RECALLS-1:0] force_slot,
     input logic                      alloc_valid_i,
     input zam_slot_t                 alloc_slot_i,
 
@@ -283,15 +283,18 @@ module zam_recall_engine_chk
 
   // Only a blocked slot is forced, and it is read out only after its fill
   // words are all in the banks and the force has ended.
-  a_force_of_blocked_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      force_valid |-> recall_block_o[force_slot] && state[force_slot] != ZAM_SLOT_DRAINING);
-
-  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_read
-    a_readout_after_forced_fill :
+  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_force
+    a_force_of_blocked_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        read_valid[bank] |-> state[read_slot[bank]] == ZAM_SLOT_DRAINING
-        && !(force_valid && force_slot == read_slot[bank]));
+        force_valid[entry] |-> recall_block_o[force_slot[entry]]
+        && state[force_slot[entry]] != ZAM_SLOT_DRAINING);
+
+    for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_read
+      a_readout_after_forced_fill :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          read_valid[bank] |-> state[read_slot[bank]] == ZAM_SLOT_DRAINING
+          && !(force_valid[entry] && force_slot[entry] == read_slot[bank]));
+    end
   end
 
   a_drain_of_recalled_line :

@@ -384,9 +384,9 @@ module tb_fill_engine #(
     return 1'b0;
   endfunction
 
-  // With a snapshot the state, tags, watchers and pLRU bits are those of the
-  // previous cycle, the way granted then is taken, and busy bits and recalls
-  // are current.
+  // With a snapshot the invalid state, tags, watchers and pLRU bits are those
+  // of the previous cycle, the way granted then is taken, and busy bits, busy
+  // states and recalls are current.
   function automatic void reference_victim(zam_line_addr_t line, input bit snapshot,
                                            output bit found, output int way, output bit victim);
     int set;
@@ -414,7 +414,7 @@ module tb_fill_engine #(
       invalid[index] = state == ZAM_SLOT_INVALID;
       way_watched[index] = snapshot ? snap_watched[slot] : watched[slot];
       free_way[index] = !busy[slot] && !in_fill[slot]
-          && (state == ZAM_SLOT_INVALID || state == ZAM_SLOT_VALID)
+          && (dir_if.state[slot] == ZAM_SLOT_INVALID || dir_if.state[slot] == ZAM_SLOT_VALID)
           && !(snapshot && granted_last && granted_slot == slot)
           && (invalid[index] || !line_recalled({tag, ZAM_SET_W'(set)}));
       if (free_way[index] && invalid[index]) any_invalid = 1'b1;
@@ -497,7 +497,7 @@ module tb_fill_engine #(
   task automatic drive_quiet();
     victim_if.look_valid = 1'b0;
     victim_if.look_set = '0;
-    res_if.force_valid = 1'b0;
+    res_if.force_valid = '0;
     res_if.force_slot = '0;
     victim_if.req_valid = 1'b0;
     victim_if.req_line_addr = '0;
@@ -708,8 +708,13 @@ module tb_fill_engine #(
         end
       end
     end
-    res_if.force_valid = forcing;
-    res_if.force_slot = forcing ? zam_slot_t'(forced_slot) : zam_slot_t'($urandom());
+    // entry 0 carries the forced slot, the others point at random slots
+    for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+      res_if.force_valid[entry] = 1'b0;
+      res_if.force_slot[entry] = zam_slot_t'($urandom());
+    end
+    res_if.force_valid[0] = forcing;
+    if (forcing) res_if.force_slot[0] = zam_slot_t'(forced_slot);
 
     // new request unless the last one is still held, or the one named a cycle ahead
     if (!request_valid && next_valid) begin

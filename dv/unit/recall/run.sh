@@ -24,7 +24,7 @@ if ! verilator --binary --timing --assert -j 4 --top-module tb_recall \
   exit 1
 fi
 
-tests=(basic owed table race full latency
+tests=(basic owed forced table race full latency
        random:11 random:12 random:13 random:14 random:15 random:16 random:17 random:18)
 passed=0
 failed=0

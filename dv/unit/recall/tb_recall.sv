@@ -147,6 +147,7 @@ module tb_recall;
   bit recall_after_beat = 1'b0;  // recall each line in the cycle after its last beat
   bit near_ack = 1'b0;  // prefer lines whose acknowledge is imminent
   int wb_busy_cycles = 2;
+  int stage_hold = 0;  // extra cycles a staged fill waits unless its slot is forced
 
   // MODEL STATE
   tstate_e st[SLOTS];
@@ -225,6 +226,7 @@ module tb_recall;
   int either_cases;
   int ack_at_accept;
   int after_beat;
+  int forced_slots;
   int rcq_stalls;
   int poisoned_wbs;
   int resets;
@@ -663,6 +665,20 @@ module tb_recall;
       inflight[slot]--;
     end
 
+    // forced slot: the fill engine stand-in writes it through within the
+    // forced write-through budget of 10 cycles
+    for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+      int slot = int'(residency.force_slot[entry]);
+      if (!residency.force_valid[entry]) continue;
+      if (!((st[slot] == T_FILLING && last_beat[slot]) || st[slot] == T_VALID)
+          || !rec.exists(line_of(slot))) begin
+        fail($sformatf("slot %0d forced without a recall of its staged line", slot));
+      end else if (st[slot] == T_FILLING && valid_at[slot] > cyc + 9) begin
+        valid_at[slot] = cyc + 9;
+        forced_slots++;
+      end
+    end
+
     // fills
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (st[slot] == T_FILLING) begin
@@ -671,7 +687,7 @@ module tb_recall;
           last_beat[slot] = 1'b1;
           fills_out--;
           owed_at[slot]  = cyc + below(3);
-          valid_at[slot] = cyc + 4 + below(6);
+          valid_at[slot] = cyc + 4 + below(6) + stage_hold;
           if (!llc.exists(line)) llc[line] = random_line();
           staged[slot] = llc[line];
           pz[slot] = chance(p_fill_poison) ? 2'(1 + below(3)) : 2'b00;
@@ -827,6 +843,19 @@ module tb_recall;
     require(after_beat > 0, "recall in the cycle after the last fill beat");
   endtask
 
+  // Staged fills that wait long unless a recall forces them through.
+  task automatic test_forced();
+    recall_after_beat = 1'b1;
+    stage_hold = 40;
+    p_recall = 0;
+    p_append = 50;
+    fill_min = 3;
+    fill_span = 8;
+    run(4000);
+    require(forced_slots > 20, $sformatf("only %0d staged slots forced", forced_slots));
+    if (latency_max + 3 > 48) fail($sformatf("forced recall handoff took %0d cycles", latency_max));
+  endtask
+
   task automatic test_table();
     p_alloc  = 80;
     p_append = 20;
@@ -935,6 +964,7 @@ module tb_recall;
     either_cases = 0;
     ack_at_accept = 0;
     after_beat = 0;
+    forced_slots = 0;
     rcq_stalls = 0;
     poisoned_wbs = 0;
     resets = 0;
@@ -953,6 +983,7 @@ module tb_recall;
       "race": test_race();
       "full": test_full();
       "latency": test_latency();
+      "forced": test_forced();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
@@ -961,8 +992,8 @@ module tb_recall;
     $display(
         "recalls: %0d written back, %0d not present, %0d held, %0d drains, %0d refills, %0d ways passed over for a recall, %0d near fills",
         answered_wb, answered_np, held_recalls, drains, refills, races, either_cases);
-    $display("cases: %0d acknowledges at acceptance, %0d after the last beat, %0d stalled cycles",
-             ack_at_accept, after_beat, rcq_stalls);
+    $display("cases: %0d acknowledges at acceptance, %0d after the last beat, %0d stalled cycles,",
+             ack_at_accept, after_beat, rcq_stalls, " %0d forced slots", forced_slots);
     $display("cases: %0d poisoned write-backs, %0d resets", poisoned_wbs, resets);
     if (latency_count > 0)
       $display(
