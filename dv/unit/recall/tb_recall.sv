@@ -147,6 +147,7 @@ module tb_recall;
   bit recall_after_beat = 1'b0;  // recall each line in the cycle after its last beat
   bit near_ack = 1'b0;  // prefer lines whose acknowledge is imminent
   int wb_busy_cycles = 2;
+  int stage_hold = 0;  // extra cycles a staged fill waits unless its slot is forced
 
   // MODEL STATE
   tstate_e st[SLOTS];
@@ -225,6 +226,7 @@ module tb_recall;
   int either_cases;
   int ack_at_accept;
   int after_beat;
+  int forced_slots;
   int rcq_stalls;
   int poisoned_wbs;
   int resets;
@@ -351,7 +353,8 @@ module tb_recall;
       slot_busy[slot] = busy(slot);
     end
 
-    // victim choice for a miss, as the fill engine would grant it
+    // victim choice for a miss, as the fill engine would grant it, leaving
+    // out a way whose line has an accepted recall, also one accepted now
     alloc_valid = 1'b0;
     if (rst_n && chance(p_alloc)) begin
       line_t line = pool_line();
@@ -365,7 +368,12 @@ module tb_recall;
               ) < VICTIM_LIMIT)) && !busy(
                   slot
               )) begin
-            candidates.push_back(slot);
+            if (st[slot] != T_INVALID && (rec.exists(line_of(slot))
+                || (offer && rcq_ready && offer_addr == line_of(slot)))) begin
+              races++;
+            end else begin
+              candidates.push_back(slot);
+            end
           end
         end
         if (candidates.size() > 0) begin
@@ -609,7 +617,7 @@ module tb_recall;
         cur.delete(victim);
         if (rec.exists(victim)) begin
           rec[victim].wbs++;
-          races++;
+          fail($sformatf("victim choice took line %h under recall", victim));
         end
       end
       st[slot] = T_NEED;
@@ -657,6 +665,20 @@ module tb_recall;
       inflight[slot]--;
     end
 
+    // forced slot: the fill engine stand-in writes it through within the
+    // forced write-through budget of 10 cycles
+    for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+      int slot = int'(residency.force_slot[entry]);
+      if (!residency.force_valid[entry]) continue;
+      if (!((st[slot] == T_FILLING && last_beat[slot]) || st[slot] == T_VALID)
+          || !rec.exists(line_of(slot))) begin
+        fail($sformatf("slot %0d forced without a recall of its staged line", slot));
+      end else if (st[slot] == T_FILLING && valid_at[slot] > cyc + 9) begin
+        valid_at[slot] = cyc + 9;
+        forced_slots++;
+      end
+    end
+
     // fills
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (st[slot] == T_FILLING) begin
@@ -665,7 +687,7 @@ module tb_recall;
           last_beat[slot] = 1'b1;
           fills_out--;
           owed_at[slot]  = cyc + below(3);
-          valid_at[slot] = cyc + 4 + below(6);
+          valid_at[slot] = cyc + 4 + below(6) + stage_hold;
           if (!llc.exists(line)) llc[line] = random_line();
           staged[slot] = llc[line];
           pz[slot] = chance(p_fill_poison) ? 2'(1 + below(3)) : 2'b00;
@@ -821,6 +843,19 @@ module tb_recall;
     require(after_beat > 0, "recall in the cycle after the last fill beat");
   endtask
 
+  // Staged fills that wait long unless a recall forces them through.
+  task automatic test_forced();
+    recall_after_beat = 1'b1;
+    stage_hold = 40;
+    p_recall = 0;
+    p_append = 50;
+    fill_min = 3;
+    fill_span = 8;
+    run(4000);
+    require(forced_slots > 20, $sformatf("only %0d staged slots forced", forced_slots));
+    if (latency_max + 3 > 48) fail($sformatf("forced recall handoff took %0d cycles", latency_max));
+  endtask
+
   task automatic test_table();
     p_alloc  = 80;
     p_append = 20;
@@ -839,7 +874,7 @@ module tb_recall;
     sets_used = 2;
     tags_used = 16;
     run(4000);
-    require(races > 0, "victim choice between acceptance and drain");
+    require(races > 0, "victim choice passing over a way under recall");
   endtask
 
   task automatic test_full();
@@ -929,6 +964,7 @@ module tb_recall;
     either_cases = 0;
     ack_at_accept = 0;
     after_beat = 0;
+    forced_slots = 0;
     rcq_stalls = 0;
     poisoned_wbs = 0;
     resets = 0;
@@ -947,16 +983,17 @@ module tb_recall;
       "race": test_race();
       "full": test_full();
       "latency": test_latency();
+      "forced": test_forced();
       "random": test_random();
       default: fail($sformatf("unknown test %s", name));
     endcase
     settle();
 
     $display(
-        "recalls: %0d written back, %0d not present, %0d held, %0d drains, %0d refills, %0d victim races, %0d near fills",
+        "recalls: %0d written back, %0d not present, %0d held, %0d drains, %0d refills, %0d ways passed over for a recall, %0d near fills",
         answered_wb, answered_np, held_recalls, drains, refills, races, either_cases);
-    $display("cases: %0d acknowledges at acceptance, %0d after the last beat, %0d stalled cycles",
-             ack_at_accept, after_beat, rcq_stalls);
+    $display("cases: %0d acknowledges at acceptance, %0d after the last beat, %0d stalled cycles,",
+             ack_at_accept, after_beat, rcq_stalls, " %0d forced slots", forced_slots);
     $display("cases: %0d poisoned write-backs, %0d resets", poisoned_wbs, resets);
     if (latency_count > 0)
       $display(
