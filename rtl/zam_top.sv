@@ -203,11 +203,6 @@ module zam_top
   zam_evt_if release_bus ();
   zam_evt_if wake_bus ();
 
-  // The tracker does not name the next set yet, so victim choice reads its
-  // ways in the request cycle.
-  assign victim_bus.look_valid = 1'b0;
-  assign victim_bus.look_set   = '0;
-
   // CONTROL, ERRORS AND COUNTERS
   localparam int unsigned ERR_SOURCES = 4 + ZAM_WORDS;
   localparam int unsigned ERR_INGRESS = 0;

@@ -16,13 +16,6 @@ interface zam_victim_if
   // ways with a chain or a pass in flight, from the tracker
   logic [ZAM_SLOTS-1:0] slot_busy;
 
-  // set of the op in the append stage in the next cycle
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Optional for the fill engine, which may register the set's way state early.
-  logic                 look_valid;
-  logic [ZAM_SET_W-1:0] look_set;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   modport tracker(
       output look_valid,
       output look_set,
@@ -32,9 +25,7 @@ interface zam_victim_if
       input slot,
       input victim_valid,
       input victim_line_addr,
-      output slot_busy,
-      output look_valid,
-      output look_set
+      output slot_busy
   );
 
   modport fill(
@@ -46,8 +37,6 @@ interface zam_victim_if
       output slot,
       output victim_valid,
       output victim_line_addr,
-      input slot_busy,
-      input look_valid,
-      input look_set
+      input slot_busy
   );
 endinterface
