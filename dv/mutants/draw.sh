@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draws RTL lines for the mutant table (dv/mutants/draw.sh [count], 30 by default).
-# Only units without rows take part, so a later draw adds rows and moves none.
+# Units without rows share the count. A unit left with fewer than two rows then
+# gets the rest on lines that have none, so a later draw adds rows and moves none.
 set -euo pipefail
 cd "$(dirname "${BASH_SOURCE[0]}")/../.."
 export TMPDIR=${TMPDIR:-/tmp}
@@ -57,13 +58,13 @@ for entry in "${UNITS[@]}"; do
 done
 if [ "${#names[@]}" -eq 0 ]; then
   echo "every unit already has rows"
-  exit 0
 fi
 
 # SHARES
 # Largest remainder, ties to the earlier unit. The slots then alternate between
 # control and datapath across the units in the order above.
-mapfile -t shares < <(printf '%s\n' "${lines[@]}" | awk -v total="$count" '
+shares=()
+[ "${#names[@]}" -gt 0 ] && mapfile -t shares < <(printf '%s\n' "${lines[@]}" | awk -v total="$count" '
   { lines[NR] = $1; sum += $1 }
   END {
     given = 0
@@ -126,4 +127,35 @@ for index in "${!names[@]}"; do
     done <"$scratch/rows"
   done
 done
+
+# TOP-UP
+# Each added row takes the kind its unit has fewer of, control on a tie.
+minimum=2
+for entry in "${UNITS[@]}"; do
+  IFS='|' read -r name test patterns <<<"$entry"
+  have=$(awk -F'\t' -v unit="$name" '$1 ~ /^M[0-9]+$/ && $2 == unit' "$table" | wc -l)
+  [ "$have" -lt "$minimum" ] || continue
+  # shellcheck disable=SC2086
+  list=$(ls $patterns 2>/dev/null | sort -u | tr '\n' ' ')
+  [ -n "$list" ] || continue
+  # shellcheck disable=SC2086
+  python3 "$operators" list $list >"$scratch/$name.list"
+  control=$(awk -F'\t' -v unit="$name" '$1 ~ /^M[0-9]+$/ && $2 == unit && $5 == "control"' "$table" | wc -l)
+  datapath=$((have - control))
+  while [ "$have" -lt "$minimum" ]; do
+    kind=control
+    [ "$control" -gt "$datapath" ] && kind=datapath
+    random_source "$name top-up $have $kind" "$scratch/source"
+    awk -F'\t' 'NR == FNR { if ($1 ~ /^M[0-9]+$/) used[$3 "\t" $4] = 1; next }
+      $1 == kind && !(($2 "\t" $3) in used)' kind="$kind" "$table" "$scratch/$name.list" |
+      shuf --random-source="$scratch/source" |
+      python3 "$operators" pick "$name" "$test" 1 >"$scratch/rows"
+    next_id=$((next_id + 1))
+    printf 'M%02d\t%s\n' "$next_id" "$(cat "$scratch/rows")" >>"$table"
+    echo "$name: added a $kind row"
+    have=$((have + 1))
+    if [ "$kind" = control ]; then control=$((control + 1)); else datapath=$((datapath + 1)); fi
+  done
+done
+
 echo "$table: $(grep -c '^M' "$table") rows"
