@@ -7,13 +7,14 @@ TOP          := zam_top
 RTL_FILES    := $(shell sed -e 's/\#.*//' rtl/zam.f 2>/dev/null)
 MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
 UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv/run_tests.sh
+COVERAGE_DATA = $(abspath $(BUILD)/coverage/data)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test mutants model synth clean
+.PHONY: all ci lint elab test coverage mutants model synth clean
 
 all: ci
 
-ci: lint elab test mutants
+ci: lint elab test coverage formal mutants
 
 # LINT
 # The macro models stand in for the ASAP7 register files, which have no
@@ -35,9 +36,15 @@ elab:
 	@echo "elab: clean"
 
 # TESTS
+# The tests are built with coverage points, which coverage reads afterwards.
 test:
 	@mkdir -p $(BUILD)/test
-	@bash dv/run_all.sh $(BUILD)/test $(UNIT_TESTS)
+	@rm -rf $(COVERAGE_DATA)
+	@ZAM_COVERAGE_DIR=$(COVERAGE_DATA) bash dv/run_all.sh $(BUILD)/test $(UNIT_TESTS)
+
+# COVERAGE
+coverage: test
+	bash dv/coverage/run.sh $(COVERAGE_DATA) $(BUILD)/coverage
 
 # MUTANTS
 # Only the units listed in ci_units.txt, whose own tests pass, run in CI.

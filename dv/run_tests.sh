@@ -10,6 +10,7 @@ jobs=${ZAM_TEST_JOBS:-8}
 limit=${ZAM_TEST_TIMEOUT:-900}
 list=$root/dv/tests/cases/tb_tests.txt
 known=$root/dv/known_failures.txt
+source "$root/dv/coverage/flags.sh"
 
 mkdir -p "$build/logs"
 build=$(cd "$build" && pwd)
@@ -19,6 +20,7 @@ cd "$root"
 # Random initial state comes from --x-initial unique at build time and
 # +verilator+rand+reset+2 with a per-test seed at run time.
 if ! verilator --binary --timing --assert --x-initial unique --x-assign unique --timescale 1ns/1ps \
+  "${coverage_build[@]}" \
   -j "$jobs" --top-module tb_top -Mdir "$build/obj" -Idv/tb \
   -CFLAGS "-I$root/dv/model -O1" \
   -f rtl/zam.f -f dv/models/models.f -f rtl/zam_chk.f -f dv/tb/tb.f \
@@ -34,7 +36,8 @@ tests=$(sed -e 's/#.*//' "$list" | awk 'NF >= 2 { print $1 " " $2 }')
 run_one() {
   local name=$1 seed=$2 log=$3/logs/$1.log
   timeout "$4" "$3/obj/Vtb_top" +test="$name" +seed="$seed" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" >"$log" 2>&1
+    +verilator+seed+"$seed" ${ZAM_COVERAGE_DIR:+"+verilator+coverage+file+$ZAM_COVERAGE_DIR/top-$name.dat"} \
+    >"$log" 2>&1
   echo $? >"$3/logs/$name.rc"
 }
 export -f run_one

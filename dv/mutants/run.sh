@@ -98,7 +98,7 @@ job() {
       END { print best }' "$work/$file")
   fi
   if [ -z "$found" ]; then
-    printf 'line gone\t\n' >"$result"
+    printf 'line gone\tno "%s" within %s lines\n' "$(cut -c1-40 <<<"$old")" "$SEARCH" >"$result"
     rm -rf "$work"
     return
   fi
@@ -124,10 +124,12 @@ job() {
     rm -rf "$work"
     return
   fi
+  local moved=""
+  [ "$found" -ne "$line" ] && moved="now line $found, "
   case $(run_test "$work" "$test" "$work.log") in
-    pass) printf 'survived\t\n' >"$result" ;;
-    fail) printf 'killed\t%s\n' "$(failure_note "$work.log")" >"$result" ;;
-    *) printf 'timeout\tafter %ss\n' "$MUTANT_TIMEOUT" >"$result" ;;
+    pass) printf 'survived\t%s\n' "${moved%, }" >"$result" ;;
+    fail) printf 'killed\t%s%s\n' "$moved" "$(failure_note "$work.log")" >"$result" ;;
+    *) printf 'timeout\t%safter %ss\n' "$moved" "$MUTANT_TIMEOUT" >"$result" ;;
   esac
   [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "$work"
 }
@@ -188,6 +190,7 @@ echo "$(grep -c . <<<"$rows") mutants and $(grep -c . <<<"$tests") unchanged run
 # that also fails on the unchanged tree is no kill.
 passed=0
 failed=$broken
+gone=()
 for test in $tests; do
   base=$build/base_$(echo "$test" | tr '/.' '__').result
   status=$(cut -f1 "$base" 2>/dev/null)
@@ -213,7 +216,16 @@ while IFS=$'\t' read -r id test; do
     failed=$((failed + 1))
   fi
   printf '%-4s %-12s %-34s %-22s %s\n' "$id" "$unit" "$file:$line" "$status" "${note:-}"
+  case $status in
+    "line gone" | "no build") gone+=("$id") ;;
+  esac
 done <<<"$selected"
+
+# A row whose line is gone or that no longer builds leaves the table, and its
+# reason goes into removed.tsv.
+if [ "${#gone[@]}" -gt 0 ]; then
+  echo "to remove, with the reason in dv/mutants/removed.tsv: ${gone[*]}"
+fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -10,4 +10,5 @@ dv/tb/zam_tb_recall.sv
 dv/tb/zam_tb_env.sv
 dv/tb/zam_tb_clock_if.sv
 dv/tb/zam_tb_tests.sv
+dv/tb/zam_tb_coverage.sv
 dv/tb/tb_top.sv

@@ -8,6 +8,7 @@ module tb_top;
   zam_tb_tests tests;
   zam_tb_in_t  pin;
   zam_tb_clock_if clock_if (.clk(clk));
+  zam_tb_coverage u_coverage (.clk(clk));
 
   // DUT OUTPUTS
   logic                       req_ready;

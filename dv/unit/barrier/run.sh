@@ -8,9 +8,10 @@ mkdir -p "$build/barrier"
 build=$(cd "$build/barrier" && pwd)
 export TMPDIR=/tmp
 cd "$root"
+source "$root/dv/coverage/flags.sh"
 
 verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique \
+  --x-initial unique --x-assign unique "${coverage_build[@]}" \
   --top-module tb_barrier -Mdir "$build/obj" \
   "$root/rtl/zam_pkg.sv" \
   "$root"/rtl/zam_*_if.sv \
@@ -30,7 +31,7 @@ total_passed=0
 total_failed=0
 for seed in 1 2 3; do
   log="$build/seed$seed.log"
-  if ! "$build/obj/Vtb_barrier" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed >"$log" 2>&1; then
+  if ! "$build/obj/Vtb_barrier" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $(coverage_file barrier-seed$seed) >"$log" 2>&1; then
     status=1
   fi
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1 || true)

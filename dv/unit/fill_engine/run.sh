@@ -6,11 +6,12 @@ root=$(cd "$(dirname "$0")/../../.." && pwd)
 export TMPDIR=/tmp
 mkdir -p "$build"
 cd "$build"
+source "$root/dv/coverage/flags.sh"
 
 verilator --binary --timing --assert -j 0 \
   -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-INITIALDLY \
   -Wno-UNOPTFLAT \
-  --x-initial unique --x-assign unique \
+  --x-initial unique --x-assign unique "${coverage_build[@]}" \
   -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
   --top-module tb_fill_engine --Mdir obj_fill_engine -o tb_fill_engine \
   "$root/rtl/zam_pkg.sv" \
@@ -35,7 +36,7 @@ total_fail=0
 for seed in 1 2 3; do
   set +e
   ./obj_fill_engine/tb_fill_engine +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed \
-    > "run_$seed.log" 2>&1
+    $(coverage_file fill_engine-seed$seed) > "run_$seed.log" 2>&1
   status=$?
   set -e
   grep -vE '^- ' "run_$seed.log" | grep -E 'miss stream|paired|grants|FAIL|Assertion|passed' | sed "s/^/seed $seed: /" || true

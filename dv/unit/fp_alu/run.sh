@@ -5,6 +5,7 @@ root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 build=${1:-build/unit/fp_alu}
 seeds=${FP_ALU_SEEDS:-"1 2 3"}
 export TMPDIR=${TMPDIR:-/tmp}
+source "$root/dv/coverage/flags.sh"
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -20,7 +21,7 @@ sources=(
 
 if ! verilator --binary --timing --assert \
   --x-initial unique --x-assign unique \
-  -Wno-fatal --top-module zam_fp_alu_tb \
+  -Wno-fatal "${coverage_build[@]}" --top-module zam_fp_alu_tb \
   -Mdir "$build/obj" -o zam_fp_alu_tb -j "$(nproc)" \
   "${sources[@]}" >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
@@ -43,7 +44,7 @@ fi
 for seed in $seeds; do
   log="$build/run_seed$seed.log"
   "$build/obj/zam_fp_alu_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +vectors="$root/dv/tests/cases" >"$log" 2>&1
+    +vectors="$root/dv/tests/cases" $(coverage_file fp_alu-seed$seed) >"$log" 2>&1
   status=$?
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
   grep -E 'ERROR|Error|Assertion' "$log" | head -n 20

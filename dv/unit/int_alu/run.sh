@@ -5,6 +5,7 @@ set -u
 build=${1:-build/unit/int_alu}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 export TMPDIR=/tmp
+source "$root/dv/coverage/flags.sh"
 seeds=${INT_ALU_SEEDS:-"1 2"}
 
 mkdir -p "$build"
@@ -51,11 +52,11 @@ record "yosys elab zam_int_alu" $?
 
 # RANDOM TEST
 if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 \
-  --top-module tb_int_alu --Mdir "$build/obj" "${rtl[@]}" "${chk[@]}" \
+  "${coverage_build[@]}" --top-module tb_int_alu --Mdir "$build/obj" "${rtl[@]}" "${chk[@]}" \
   "$root/dv/unit/int_alu/tb_int_alu.sv" >"$build/build.log" 2>&1; then
   for seed in $seeds; do
     "$build/obj/Vtb_int_alu" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      >"$build/run_seed$seed.log" 2>&1
+      $(coverage_file int_alu-seed$seed) >"$build/run_seed$seed.log" 2>&1
     status=$?
     result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/run_seed$seed.log" | tail -1)
     [ $status -eq 0 ] && [ -n "$result" ] && [ "${result#*passed, }" = "0 failed" ]

@@ -12,6 +12,7 @@ LIB=$ROOT/rtl/lib
 CHK=$ROOT/rtl/chk
 MODELS=$ROOT/dv/models
 TB=$ROOT/dv/unit/lib
+source "$ROOT/dv/coverage/flags.sh"
 
 mkdir -p "$BUILD"
 passed=0
@@ -166,7 +167,7 @@ build_test() {
   mkdir -p "$BUILD/$name"
   # shellcheck disable=SC2086
   verilator --binary --timing --assert --x-initial unique --x-assign unique -j 2 \
-    --top-module "$top" $params --Mdir "$BUILD/$name/obj" $sources "$TB/$top.sv" \
+    "${coverage_build[@]}" --top-module "$top" $params --Mdir "$BUILD/$name/obj" $sources "$TB/$top.sv" \
     >"$BUILD/$name/build.log" 2>&1
 }
 
@@ -184,7 +185,7 @@ for entry in "${TESTS[@]}"; do
     record "$name (build, see $BUILD/$name/build.log)" 1
     continue
   fi
-  "$binary" +verilator+rand+reset+2 +verilator+seed+$SEED >"$BUILD/$name/run.log" 2>&1
+  "$binary" +verilator+rand+reset+2 +verilator+seed+$SEED $(coverage_file lib-$name) >"$BUILD/$name/run.log" 2>&1
   status=$?
   result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$BUILD/$name/run.log" | tail -1)
   [ $status -eq 0 ] && [ -n "$result" ] && [ "${result#*passed, }" = "0 failed" ]

@@ -5,6 +5,7 @@ set -u
 build=${1:-build/unit/line_buffer}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)
 export TMPDIR=/tmp
+source "$root/dv/coverage/flags.sh"
 seeds=${LINE_BUFFER_SEEDS:-"1 2"}
 
 mkdir -p "$build"
@@ -93,12 +94,12 @@ record "yosys no latches" $?
 
 # PIPELINE TEST
 if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 \
-  -Wno-fatal --top-module tb_line_buffer --Mdir "$build/obj" \
+  -Wno-fatal "${coverage_build[@]}" --top-module tb_line_buffer --Mdir "$build/obj" \
   "${rtl[@]}" "${models[@]}" "${chk[@]}" "${tb[@]}" >"$build/build.log" 2>&1; then
   for seed in $seeds; do
     # Odd seeds take the bubble in the issue cycle, even seeds one cycle later.
     "$build/obj/Vtb_line_buffer" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +bubble_delay=$((2 - seed % 2)) >"$build/run_seed$seed.log" 2>&1
+      +bubble_delay=$((2 - seed % 2)) $(coverage_file line_buffer-seed$seed) >"$build/run_seed$seed.log" 2>&1
     status=$?
     result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/run_seed$seed.log" | tail -1)
     grep -E '^(ERROR|FAIL)|Assertion' "$build/run_seed$seed.log" | head -n 10

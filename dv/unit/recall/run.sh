@@ -5,6 +5,7 @@ build=${1:?build folder}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
 export TMPDIR=/tmp
+source "$root/dv/coverage/flags.sh"
 
 files=(
   "$root/rtl/zam_pkg.sv"
@@ -18,7 +19,7 @@ files=(
 
 if ! verilator --binary --timing --assert -j 4 --top-module tb_recall \
     --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-    -CFLAGS -O1 --Mdir "$build/obj" -o tb_recall "${files[@]}" > "$build/build.log" 2>&1; then
+    "${coverage_build[@]}" -CFLAGS -O1 --Mdir "$build/obj" -o tb_recall "${files[@]}" > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1
@@ -34,7 +35,7 @@ for item in "${tests[@]}"; do
   [ "$name" != "$item" ] && seed=${item#*:}
   log="$build/$name-$seed.log"
   "$build/obj/tb_recall" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 > "$log" 2>&1
+      +verilator+rand+reset+2 $(coverage_file recall-$name-$seed) > "$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS $name" "$log"; then
     echo "PASS $name seed $seed: $(grep -E '^handoff latency' "$log" | head -n 1)"

@@ -8,9 +8,11 @@ mkdir -p "$build/response"
 build=$(cd "$build/response" && pwd)
 export TMPDIR=/tmp
 cd "$root"
+source "$root/dv/coverage/flags.sh"
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique \
+  "${coverage_build[@]}" \
   --top-module tb_zam_response -Mdir "$build/obj" \
   "$root/rtl/zam_pkg.sv" \
   "$root"/rtl/zam_*_if.sv \
@@ -31,7 +33,7 @@ total_passed=0
 total_failed=0
 for seed in 1 2 3; do
   log="$build/seed$seed.log"
-  if "$build/obj/Vtb_zam_response" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed >"$log" 2>&1; then
+  if "$build/obj/Vtb_zam_response" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $(coverage_file response-seed$seed) >"$log" 2>&1; then
     :
   else
     status=1

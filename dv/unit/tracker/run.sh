@@ -5,6 +5,7 @@ build=${1:?build folder}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 mkdir -p "$build"
 export TMPDIR=/tmp
+source "$root/dv/coverage/flags.sh"
 
 files=(
   "$root/rtl/zam_pkg.sv"
@@ -27,7 +28,7 @@ files=(
 
 if ! verilator --binary --timing --assert -j 4 --top-module tb_tracker \
     --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-    -O2 --Mdir "$build/obj" -o tb_tracker "${files[@]}" > "$build/build.log" 2>&1; then
+    "${coverage_build[@]}" -O2 --Mdir "$build/obj" -o tb_tracker "${files[@]}" > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1
@@ -42,7 +43,7 @@ for item in "${tests[@]}"; do
   seed=1
   [ "$name" != "$item" ] && seed=${item#*:}
   log="$build/$name-$seed.log"
-  "$build/obj/tb_tracker" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  "$build/obj/tb_tracker" +TEST="$name" +verilator+seed+"$seed" +verilator+rand+reset+2 $(coverage_file tracker-$name-$seed) \
       > "$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS $name" "$log"; then

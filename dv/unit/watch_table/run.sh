@@ -8,9 +8,11 @@ mkdir -p "$build/watch_table"
 build=$(cd "$build/watch_table" && pwd)
 export TMPDIR=/tmp
 cd "$root"
+source "$root/dv/coverage/flags.sh"
 
 verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique \
+  "${coverage_build[@]}" \
   --top-module tb_watch_table -Mdir "$build/obj" \
   "$root/rtl/zam_pkg.sv" \
   "$root"/rtl/zam_*_if.sv \
@@ -30,7 +32,7 @@ total_passed=0
 total_failed=0
 for seed in 1 2 3; do
   log="$build/seed$seed.log"
-  if ! "$build/obj/Vtb_watch_table" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed >"$log" 2>&1; then
+  if ! "$build/obj/Vtb_watch_table" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $(coverage_file watch_table-seed$seed) >"$log" 2>&1; then
     status=1
   fi
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1 || true)

@@ -1,0 +1,312 @@
+// Functional cover points of the top-level testbench, sampled at the ports and inside the DUT.
+module zam_tb_coverage
+  import zam_pkg::*;
+(
+    input logic clk
+);
+
+  // REQUEST FIELDS BY ENTRY
+  logic       [3:0] opcode_of   [ZAM_ENTRIES];
+  logic       [3:0] func_of     [ZAM_ENTRIES];
+  logic       [2:0] size_of     [ZAM_ENTRIES];
+  logic             store_of    [ZAM_ENTRIES];
+  zam_class_e       class_of    [ZAM_ENTRIES];  // class of the pass led by the entry
+  zam_size_e        pass_size_of[ZAM_ENTRIES];
+
+  // RECALL LOOKUP STATES
+  typedef enum int {
+    RECALL_ABSENT,
+    RECALL_NEED_FILL,
+    RECALL_FILLING,
+    RECALL_VALID_IDLE,
+    RECALL_VALID_CHAIN,
+    RECALL_DRAINING,
+    RECALL_WRITE_BACK
+  } recall_state_e;
+
+  // BARRIER EVENTS
+  typedef enum int {
+    BARRIER_RELEASE_GEN0,
+    BARRIER_RELEASE_GEN1,
+    BARRIER_WRAP,
+    BARRIER_BUSY
+  } barrier_event_e;
+
+  logic [ZAM_BARRIERS-1:0] released_q;
+  logic [ZAM_BARRIERS-1:0] last_generation_q;
+
+  // COVERGROUPS
+  covergroup request_cg with function sample (logic [3:0] opcode, logic [2:0] size, logic hit);
+    option.per_instance = 1;
+    opcode_cp: coverpoint opcode {
+      bins store = {ZAM_OP_STORE};
+      bins load = {ZAM_OP_LOAD};
+      bins swap = {ZAM_OP_SWAP};
+      bins compare = {ZAM_OP_COMPARE};
+      bins wait_op = {ZAM_OP_WAIT};
+    }
+    size_cp: coverpoint size {
+      bins size_1 = {ZAM_SIZE_1};
+      bins size_2 = {ZAM_SIZE_2};
+      bins size_4 = {ZAM_SIZE_4};
+      bins size_8 = {ZAM_SIZE_8};
+      bins size_16 = {ZAM_SIZE_16};
+    }
+    hit_cp: coverpoint hit {
+      bins miss = {1'b0};
+      bins hit = {1'b1};
+    }
+    opcode_hit_cx: cross opcode_cp, hit_cp;
+    size_hit_cx: cross size_cp, hit_cp;
+  endgroup
+
+  // Sampled for AtomicStore and AtomicLoad only, the opcodes that carry a function.
+  covergroup function_cg with function sample (logic [3:0] func, logic hit);
+    option.per_instance = 1;
+    func_cp: coverpoint func {
+      bins add = {ZAM_FN_ADD};
+      bins clr = {ZAM_FN_CLR};
+      bins eor = {ZAM_FN_EOR};
+      bins set = {ZAM_FN_SET};
+      bins smax = {ZAM_FN_SMAX};
+      bins smin = {ZAM_FN_SMIN};
+      bins umax = {ZAM_FN_UMAX};
+      bins umin = {ZAM_FN_UMIN};
+      bins fadd = {ZAM_FN_FADD};
+      bins fmin = {ZAM_FN_FMIN};
+      bins fmax = {ZAM_FN_FMAX};
+    }
+    hit_cp: coverpoint hit {
+      bins miss = {1'b0};
+      bins hit = {1'b1};
+    }
+    func_hit_cx: cross func_cp, hit_cp;
+  endgroup
+
+  covergroup merge_cg with function sample (zam_class_e op_class, logic [ZAM_MEMBER_W-1:0] count_minus_one);
+    option.per_instance = 1;
+    class_cp: coverpoint op_class {
+      bins add = {ZAM_CL_ADD};
+      bins logic_op = {ZAM_CL_LOGIC};
+      bins smax = {ZAM_CL_SMAX};
+      bins smin = {ZAM_CL_SMIN};
+      bins umax = {ZAM_CL_UMAX};
+      bins umin = {ZAM_CL_UMIN};
+      bins swap = {ZAM_CL_SWAP};
+      bins compare = {ZAM_CL_CMP};
+    }
+    members_cp: coverpoint count_minus_one {
+      bins one = {2'd0};
+      bins two = {2'd1};
+      bins three = {2'd2};
+      bins four = {2'd3};
+    }
+    class_members_cx: cross class_cp, members_cp;
+  endgroup
+
+  // Sampled for groups of two or more members.
+  covergroup store_load_cg with function sample (int stores, int members);
+    option.per_instance = 1;
+    mix_cp: coverpoint (stores == 0) ? 0 : (stores == members) ? 2 : 1 {
+      bins loads_only = {0};
+      bins stores_and_loads = {1};
+      bins stores_only = {2};
+    }
+  endgroup
+
+  covergroup compare_cg with function sample (logic equal, logic merged, logic wide);
+    option.per_instance = 1;
+    equal_cp: coverpoint equal {
+      bins fails = {1'b0};
+      bins succeeds = {1'b1};
+    }
+    group_cp: coverpoint merged {
+      bins single = {1'b0};
+      bins merged = {1'b1};
+    }
+    width_cp: coverpoint wide {
+      bins narrow = {1'b0};
+      bins wide = {1'b1};
+    }
+    compare_cx: cross equal_cp, group_cp, width_cp;
+  endgroup
+
+  covergroup recall_cg with function sample (recall_state_e state);
+    option.per_instance = 1;
+    state_cp: coverpoint state {
+      bins absent = {RECALL_ABSENT};
+      bins need_fill = {RECALL_NEED_FILL};
+      bins filling = {RECALL_FILLING};
+      bins valid_idle = {RECALL_VALID_IDLE};
+      bins valid_chain = {RECALL_VALID_CHAIN};
+      bins draining = {RECALL_DRAINING};
+      bins write_back = {RECALL_WRITE_BACK};
+    }
+  endgroup
+
+  covergroup barrier_cg with function sample (barrier_event_e kind);
+    option.per_instance = 1;
+    event_cp: coverpoint kind {
+      bins release_gen0 = {BARRIER_RELEASE_GEN0};
+      bins release_gen1 = {BARRIER_RELEASE_GEN1};
+      bins wrap = {BARRIER_WRAP};
+      bins busy = {BARRIER_BUSY};
+    }
+  endgroup
+
+  covergroup watch_cg with function sample (logic full, logic arm);
+    option.per_instance = 1;
+    full_cp: coverpoint full {
+      bins full = {1'b1};
+    }
+    refused_cp: coverpoint full && arm {
+      bins refused = {1'b1};
+    }
+  endgroup
+
+  covergroup response_cg with function sample (logic [3:0] status);
+    option.per_instance = 1;
+    status_cp: coverpoint status {
+      bins ok = {ZAM_ST_OK};
+      bins illegal = {ZAM_ST_ILLEGAL};
+      bins poison = {ZAM_ST_POISON};
+      bins ecc = {ZAM_ST_ECC};
+      bins bar_err = {ZAM_ST_BAR_ERR};
+      bins bar_busy = {ZAM_ST_BAR_BUSY};
+      bins not_armed = {ZAM_ST_NOT_ARMED};
+    }
+  endgroup
+
+  covergroup wake_cg with function sample (logic [1:0] reason);
+    option.per_instance = 1;
+    reason_cp: coverpoint reason {
+      bins write = {ZAM_WAKE_WRITE};
+      bins recall = {ZAM_WAKE_RECALL};
+      bins evict = {ZAM_WAKE_EVICT};
+    }
+  endgroup
+
+  request_cg    request_cov = new;
+  function_cg   function_cov = new;
+  merge_cg      merge_cov = new;
+  store_load_cg store_load_cov = new;
+  compare_cg    compare_cov = new;
+  recall_cg     recall_cov = new;
+  barrier_cg    barrier_cov = new;
+  watch_cg      watch_cov = new;
+  response_cg   response_cov = new;
+  wake_cg       wake_cov = new;
+
+  // REQUESTS
+  // The decoded fields are kept by entry when the ingress pushes the request,
+  // and the hit is the directory lookup in the cycle the tracker accepts it.
+  always @(posedge clk) begin
+    zam_entry_t entry;
+    if (tb_top.u_dut.rst_ni) begin
+      if (tb_top.u_dut.u_ingress.chain_push) begin
+        entry = tb_top.u_dut.u_ingress.capture_entry_q;
+        opcode_of[entry] <= tb_top.u_dut.u_ingress.capture_opcode_q;
+        func_of[entry]   <= tb_top.u_dut.u_ingress.capture_func_q;
+        size_of[entry]   <= tb_top.u_dut.u_ingress.capture_size_q;
+      end
+      if (tb_top.u_dut.u_tracker.accept) begin
+        entry = tb_top.u_dut.chain_bus.req.entry;
+        store_of[entry] <= tb_top.u_dut.chain_bus.req.store;
+        request_cov.sample(opcode_of[entry], size_of[entry], tb_top.u_dut.u_tracker.hit);
+        if (opcode_of[entry] inside {ZAM_OP_STORE, ZAM_OP_LOAD}) begin
+          function_cov.sample(func_of[entry], tb_top.u_dut.u_tracker.hit);
+        end
+      end
+    end
+  end
+
+  // PASSES AND COMPARE RESULTS
+  always @(posedge clk) begin
+    zam_pass_t        pass;
+    zam_pass_result_t result;
+    int               stores;
+    if (tb_top.u_dut.rst_ni && tb_top.u_dut.pass_bus.valid) begin
+      pass = tb_top.u_dut.pass_bus.pass;
+      class_of[pass.head] <= pass.op_class;
+      pass_size_of[pass.head] <= pass.size;
+      if (pass.op_class inside {[ZAM_CL_ADD : ZAM_CL_CMP]}) begin
+        merge_cov.sample(pass.op_class, pass.members.count_minus_one);
+        if (pass.members.count_minus_one != '0) begin
+          stores = int'(store_of[pass.head]);
+          for (int member = 0; member < ZAM_MAX_MEMBERS - 1; member++) begin
+            if (member < int'(pass.members.count_minus_one)) begin
+              stores += int'(store_of[pass.members.others[member]]);
+            end
+          end
+          store_load_cov.sample(stores, int'(pass.members.count_minus_one) + 1);
+        end
+      end
+    end
+    if (tb_top.u_dut.rst_ni && tb_top.u_dut.result_bus.valid) begin
+      result = tb_top.u_dut.result_bus.result;
+      if (class_of[result.head] == ZAM_CL_CMP && result.status == ZAM_ST_OK) begin
+        compare_cov.sample(result.compare_equal, result.members.count_minus_one != '0,
+                           pass_size_of[result.head] == ZAM_SIZE_16);
+      end
+    end
+  end
+
+  // RECALL LOOKUP
+  // The state is that of the way holding the line when the engine checks the
+  // directory and the pending write-back table, two cycles after the request.
+  always @(posedge clk) begin
+    zam_line_addr_t  line;
+    zam_slot_t       slot;
+    zam_slot_state_e state;
+    recall_state_e   seen;
+    if (tb_top.u_dut.rst_ni && tb_top.u_dut.u_recall_engine.lookup2_valid_q) begin
+      line = tb_top.u_dut.u_recall_engine.lookup2_addr_q;
+      seen = RECALL_ABSENT;
+      for (int way = 0; way < ZAM_WAYS; way++) begin
+        slot  = {zam_set_of(line), ZAM_WAY_W'(way)};
+        state = tb_top.u_dut.dir_bus.state[slot];
+        if (state != ZAM_SLOT_INVALID && tb_top.u_dut.dir_bus.tag[slot] == zam_tag_of(line)) begin
+          case (state)
+            ZAM_SLOT_NEED_FILL: seen = RECALL_NEED_FILL;
+            ZAM_SLOT_FILLING:   seen = RECALL_FILLING;
+            ZAM_SLOT_DRAINING:  seen = RECALL_DRAINING;
+            default: begin
+              seen = tb_top.u_dut.u_tracker.chain_valid[slot] ? RECALL_VALID_CHAIN : RECALL_VALID_IDLE;
+            end
+          endcase
+        end
+      end
+      if (tb_top.u_dut.u_recall_engine.wb_table_hit_i) seen = RECALL_WRITE_BACK;
+      recall_cov.sample(seen);
+    end
+  end
+
+  // BARRIERS, WATCH TABLE AND PORTS
+  always @(posedge clk) begin
+    logic [ZAM_BARRIER_W-1:0] barrier;
+    if (!tb_top.u_dut.rst_ni) begin
+      released_q <= '0;
+    end else begin
+      if (tb_top.evt_valid && tb_top.u_dut.evt_ready_i) begin
+        if (tb_top.evt_type == ZAM_EVT_RELEASE) begin
+          barrier = tb_top.evt_barrier;
+          barrier_cov.sample(tb_top.evt_generation ? BARRIER_RELEASE_GEN1 : BARRIER_RELEASE_GEN0);
+          if (released_q[barrier] && last_generation_q[barrier] && !tb_top.evt_generation) begin
+            barrier_cov.sample(BARRIER_WRAP);
+          end
+          released_q[barrier] <= 1'b1;
+          last_generation_q[barrier] <= tb_top.evt_generation;
+        end else begin
+          wake_cov.sample(tb_top.evt_reason);
+        end
+      end
+      if (tb_top.rsp_valid && tb_top.u_dut.rsp_ready_i) begin
+        response_cov.sample(tb_top.rsp_status);
+        if (tb_top.rsp_status == ZAM_ST_BAR_BUSY) barrier_cov.sample(BARRIER_BUSY);
+      end
+      if (&tb_top.u_dut.u_watch_table.valid_q) begin
+        watch_cov.sample(1'b1, tb_top.u_dut.watch_bus.arm_valid);
+      end
+    end
+  end
+endmodule
