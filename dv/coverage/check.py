@@ -140,7 +140,34 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+# Instances and parameter sets of one module share each source point, and the
+# unit and top-level builds name the same file by different paths. Both are folded away so that a
+# point counts as hit when any testbench reaches it.
+def fold(source, target, root):
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(source, encoding="latin-1") as reader, open(target, "w", encoding="latin-1") as writer:
+        for raw in reader:
+            raw = raw.rstrip("\n")
+            match = pattern.match(raw)
+            if not match:
+                writer.write(raw + "\n")
+                continue
+            items = []
+            for item in match.group(1).split("\x01"):
+                if item.startswith("f\x02"):
+                    item = "f\x02" + normalise(item[2:], root)
+                elif item.startswith("h\x02") and "covergroup" not in match.group(1):
+                    item = "h\x02"
+                elif item.startswith("page\x02"):
+                    item = re.sub(r"__\w*$", "", item)
+                items.append(item)
+            writer.write("C '" + "\x01".join(items) + "' " + match.group(2) + "\n")
+
+
 def main():
+    if len(sys.argv) == 5 and sys.argv[1] == "fold":
+        fold(sys.argv[2], sys.argv[3], os.path.realpath(sys.argv[4]))
+        return 0
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
     parser.add_argument("--info", required=True)

@@ -29,7 +29,9 @@ if ! compgen -G "$data/*.dat" >/dev/null; then
   exit 1
 fi
 if ! verilator_coverage --write "$report/merged.dat" "$data"/*.dat >"$report/merge.log" 2>&1 ||
-  ! verilator_coverage --write-info "$report/merged.info" "$report/merged.dat" >>"$report/merge.log" 2>&1; then
+  ! python3 "$root/dv/coverage/check.py" fold "$report/merged.dat" "$report/folded.dat" "$root" ||
+  ! verilator_coverage --write "$report/points.dat" "$report/folded.dat" >>"$report/merge.log" 2>&1 ||
+  ! verilator_coverage --write-info "$report/merged.info" "$report/points.dat" >>"$report/merge.log" 2>&1; then
   tail -n 20 "$report/merge.log"
   echo "0 passed, 1 failed"
   exit 1
@@ -37,7 +39,7 @@ fi
 
 # FIGURES
 python3 "$root/dv/coverage/check.py" --root "$root" \
-  --info "$report/merged.info" --data "$report/merged.dat" \
+  --info "$report/merged.info" --data "$report/points.dat" \
   --units "$root/dv/mutants/draw.sh" --files "$root/rtl/zam.f" \
   --exclusions "$root/dv/coverage/exclusions.txt" \
   --missed "$report/missed.txt" | tee "$report/report.txt"
