@@ -1,7 +1,7 @@
-# Sourced by the test scripts. Coverage stays off unless ZAM_COVERAGE_DIR
-# names the folder that collects the data files.
 coverage_build=()
 coverage_file() { :; }
+
+# Coverage stays off unless ZAM_COVERAGE_DIR names the folder for the data files
 if [ -n "${ZAM_COVERAGE_DIR:-}" ]; then
   mkdir -p "$ZAM_COVERAGE_DIR"
   coverage_build=(--coverage-line --coverage-user
