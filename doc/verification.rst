@@ -1,0 +1,247 @@
+============
+Verification
+============
+
+The block is checked by unit testbenches for the hardest units, by the top-level testbench against the C reference model, and by the bound checkers, which are compiled into every simulation. Two further checks measure how much of that work actually reaches the design: coverage and mutants. Both run in CI after the tests.
+
+Coverage
+========
+
+Every unit testbench and the top-level testbench are built once by ``make test`` with Verilator line, branch and user coverage (``--coverage-line --coverage-user``). Each run writes its own data file. ``make coverage`` merges them with ``verilator_coverage``, writes an lcov file, and checks the figures with ``dv/coverage/check.py``. The target fails when:
+
+- a unit testbench or a top-level test has left no data file,
+- a unit has no line or branch points in the merged data,
+- the lines or the branches of a unit, or of the whole design, are under 90 %,
+- a cover point bin has not been hit,
+- an exclusion has no reason or matches nothing.
+
+Only the shipped RTL is measured, which is the files of ``rtl/zam.f``. The checkers, the macro models and the testbench are switched off in ``dv/coverage/rtl_only.vlt``. The units are those of the mutant draw, plus ``zam_top``, which also holds the package and the interfaces. Verilator places line points on procedural statements only, so continuous assignments are not counted. Their logic is reached through the mutants and the checkers.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. The one cover point left out is described under Cover points below. The lines left out are case items that end in a ``return`` inside a function. Verilator 5.052 places their increment after the return, so they read 0 however often they run. We confirmed this on a small module that calls such a function with every selector value, where all of its case items read 0. The functions concerned (``logic_operand``, ``sign_extend``, ``output_mask``, ``place`` and ``extract``) run on every op of their kind.
+
+Results
+-------
+
+The figures below were measured by ``make test`` followed by ``dv/coverage/run.sh``, which is the recipe of ``make coverage``, in the two-core run described under CI run time. An earlier run on the same tree gave the same figures. Points are counted per source line and summed over instances and parameter sets, so a point is hit when any testbench reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26
+
+   * - Unit
+     - Lines
+     - Branches
+   * - lib
+     - 45 / 45, 100.0 %
+     - 29 / 29, 100.0 %
+   * - fp_alu
+     - 176 / 176, 100.0 %
+     - 55 / 55, 100.0 %
+   * - int_alu
+     - 30 / 30, 100.0 %
+     - 16 / 16, 100.0 %
+   * - line_buffer
+     - 296 / 296, 100.0 %
+     - 153 / 154, 99.4 %
+   * - tracker
+     - 299 / 299, 100.0 %
+     - 150 / 150, 100.0 %
+   * - fill_engine
+     - 335 / 335, 100.0 %
+     - 211 / 211, 100.0 %
+   * - ingress
+     - 139 / 139, 100.0 %
+     - 40 / 40, 100.0 %
+   * - response
+     - 94 / 94, 100.0 %
+     - 38 / 38, 100.0 %
+   * - csr
+     - 178 / 178, 100.0 %
+     - 51 / 56, 91.1 %
+   * - barrier
+     - 101 / 101, 100.0 %
+     - 42 / 42, 100.0 %
+   * - watch_table
+     - 76 / 76, 100.0 %
+     - 26 / 26, 100.0 %
+   * - recall
+     - 130 / 130, 100.0 %
+     - 65 / 65, 100.0 %
+   * - zam_top
+     - 41 / 43, 95.3 %
+     - 13 / 15, **86.7 %**
+   * - total
+     - 1940 / 1942, 99.9 %
+     - 889 / 897, 99.1 %
+
+``zam_top`` misses the branch target, so ``make coverage`` fails. These are the points that no test reaches, and the stimulus that would reach them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Point
+     - Logic
+     - Stimulus that reaches it
+   * - ``zam_top.sv`` lines 286 to 290
+     - writes into the poison report queue
+     - Poisoned last beats on both fill lanes in the same cycle, or a poisoned fill while an earlier report is still queued. No test returns two poisoned lines at once.
+   * - ``zam_lb_wake.sv`` line 131, else
+     - wake starvation count reaching its limit of 8
+     - A recall or eviction wake held off by store wakes for eight cycles, for example a run of stores to watched lines while a watched line is recalled.
+   * - ``zam_csr.sv`` line 125, else
+     - APB address with ``PADDR[1:0]`` not zero
+     - An APB access at an unaligned address.
+   * - ``zam_csr.sv`` lines 248, 252 and 257, else
+     - ``ECC_INJECT`` and ``BARRIER_CLEAR`` writes with the strobe of a field clear
+     - APB writes to those registers with partial strobes.
+   * - ``zam_csr.sv`` line 316, then
+     - performance counter saturation
+     - A counter reaching 2\ :sup:`32` events, which is out of reach in simulation.
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/tb/zam_tb_coverage.sv``, instantiated in the top-level testbench. They sample the top-level ports and, where the port alone cannot tell, signals inside the DUT. Verilator's ``get_coverage()`` returns 0 in this version, so the bins are read from the coverage data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``request_cg``
+     - every opcode and every size, each on a hit and on a miss
+     - when the tracker accepts a request. The hit is the directory lookup of that cycle.
+   * - ``function_cg``
+     - every function, on a hit and on a miss
+     - as above, for AtomicStore and AtomicLoad
+   * - ``merge_cg``
+     - groups of one to four members in each mergeable class (ADD, LOGIC for CLR, SET and EOR, each max or min kind, SWAP, and compare with equal compare values)
+     - on each pass from the tracker
+   * - ``store_load_cg``
+     - merged groups of loads only, of stores only, and of both
+     - on each pass of two or more members
+   * - ``compare_cg``
+     - compare succeeds or fails, single or merged, up to 64 or 128 bits
+     - on each compare result with status OK
+   * - ``recall_cg``
+     - the line is absent, needs a fill, is filling, is valid with or without a chain, is draining, or is in the pending-write-back table
+     - when the recall engine looks the line up
+   * - ``barrier_cg``
+     - a release of each generation, a generation wrap (a release of generation 0 after one of generation 1 on the same barrier) and a BARRIER_BUSY response
+     - on each release event and each response
+   * - ``watch_cg``
+     - the watch table full, and a WAIT refused while it is full
+     - every cycle the table is full
+   * - ``response_cg``
+     - every response status
+     - on each response
+   * - ``wake_cg``
+     - every wake reason
+     - on each wake event
+
+The top-level tests hit 142 of the 151 bins. One bin is excluded: a recall never finds its line draining, because only a recall of the line drains it and the home node has at most one recall outstanding per line. These eight bins are not hit, so ``make coverage`` fails on them as well:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Bin
+     - Stimulus that reaches it
+   * - ``compare_cg.compare_cx.fails_x_merged_x_narrow``, ``succeeds_x_merged_x_narrow``
+     - Merged compares of up to 64 bits. ``merged_compare`` uses 128-bit compares only, and random compares almost never share a compare value.
+   * - ``merge_cg.class_members_cx.smax_x_three``
+     - Three queued SMAX ops on one word.
+   * - ``merge_cg.class_members_cx.smin_x_two``, ``smin_x_three``, ``smin_x_four``
+     - Two to four queued SMIN ops on one word.
+   * - ``merge_cg.class_members_cx.umax_x_three``, ``umax_x_four``
+     - Three and four queued UMAX ops on one word.
+
+``merged_group_backpressure`` builds its groups mostly from ADD, and the random mixes rarely queue several ops of one max or min kind on a word. A directed test per max or min kind, and one with narrow compares, would close all of them.
+
+Mutants
+=======
+
+The table of record is ``dv/mutants/mutants.tsv``. Each row is a one-line fault: the unit, the file and line, the kind (control or datapath), the old text, the new text and the test that must catch it. ``make mutants`` applies each row to a copy of the tree and runs its test there. The tree itself is never changed. A row is killed when its test fails on the copy and passes on the unchanged tree.
+
+``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed random source and picks each fault from the operators of ``dv/mutants/operators.py``. Units without rows share a draw of 30 rows by their logic lines, alternating control and datapath. A unit left with fewer than two rows then gets the rest, each of the kind it has fewer of, on a line that has no row yet. Later draws only add rows.
+
+- The integer ALU had one control row (M05) and got one datapath row (M37), so the table now has 36 rows.
+- The tracker unit covers the combiner files as well. Four of its five rows (M12, M14, M15 and M16) are on the combiner.
+
+RTL changes move lines. The runner looks for the old text within 40 lines of the recorded line and runs the row there, noting the new line in its report. When the text is not found, or the changed module no longer elaborates, the row is reported as ``line gone`` or ``no build`` and the run fails. Such a row leaves the table, and its id and reason go into ``dv/mutants/removed.tsv``. None has left so far.
+
+A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most two rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``. No row is waived.
+
+MUTANT_RESULTS
+
+CI run time
+===========
+
+We measured the CI steps on this tree with two cores (``taskset -c 0,1``, ``ZAM_TEST_JOBS=2``, ``MUTANT_JOBS=2``). The host was shared and under a load average of about 20 throughout, so the wall times are well above what an idle two-core machine would give. The CPU time (user and system, all child processes) is the steadier figure. ``formal`` was not part of the run because its target is not yet on this branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 20 38
+
+   * - Step
+     - Wall time
+     - CPU time
+     - Notes
+   * - ``lint``
+     - 145 s
+     - 72 s with ``elab``
+     -
+   * - ``elab``
+     - 122 s
+     -
+     -
+   * - ``test``
+     - 2533 s
+     - 1864 s with ``coverage``
+     - all 12 suites pass, built with coverage
+   * - ``coverage``
+     - 3 s
+     -
+     - fails on the figures given above
+   * - ``mutants``
+     - not finished
+     -
+     - stopped after 13 minutes with 1 of its 47 runs done
+
+The test step alone is above 15 minutes of two-core time, even on an idle machine. The mutant step runs a unit test script once per row and once per distinct test on the unchanged tree, which is 47 script runs against the 12 of the test step. Scaled from the test step, that is about 8,500 s of CPU time, or more than 70 minutes on two idle cores. ``make ci`` is therefore well over the 30-minute aim on two cores, and the mutant step is most of it. The time goes into Verilator builds rather than simulation. The top-level testbench takes about 230 s to build with three jobs, and its 46 tests then run in about 22 s together. These are the slowest scripts of the test step (wall time in the two-core run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Script
+     - Wall time
+     - Mutant rows that repeat it
+   * - ``dv/unit/lib/run.sh``
+     - 507 s
+     - 2, for 15 separate builds each
+   * - ``dv/unit/fill_engine/run.sh``
+     - 389 s
+     - 8
+   * - ``dv/unit/barrier/run.sh``
+     - 352 s
+     - 2
+   * - ``dv/unit/recall/run.sh``
+     - 313 s
+     - 2
+   * - ``dv/run_tests.sh``
+     - 253 s
+     - 4 (ingress and CSR)
+   * - ``dv/unit/line_buffer/run.sh``
+     - 231 s
+     - 5
+
+No single test is long. The longest top-level test, ``backpressure``, runs in about 12 s, and most of every script is its Verilator build. A CI seed would therefore save little, in ``test`` or in ``mutants``. Taking the unchanged-tree results of the mutant step from ``test`` would save 11 of its 47 builds. This is not done yet.
+
+Coverage instrumentation is cheap. The top-level suite with coverage took 262 s wall and 221 s CPU against 257 s and 205 s without it (three jobs on three other cores), which is about 2 % of wall time and 8 % of CPU time. ``make test`` therefore always builds with coverage, and ``make coverage`` only merges and checks the data.
