@@ -178,7 +178,7 @@ RTL changes move lines. The runner looks for the old text within 40 lines of the
 
 A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most two rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``. No row is waived.
 
-We ran the mutant step on this tree with ``dv/mutants/run.sh`` and three jobs. The unchanged tree passed all 11 tests. The run did not finish in the time we had. The 14 rows that finished (M01 to M10 and M12 to M15) were all killed, and M37, run on its own with the integer ALU rows, was killed too. M10 and M13 were found 9 and 5 lines below their recorded lines. No result is claimed here for the other 21 rows.
+We ran the mutant step on this tree with ``dv/mutants/run.sh`` and three jobs. The unchanged tree passed all 11 tests. The run did not finish in the time we had. The 17 rows that finished (M01 to M10, M12 to M17 and M19) were all killed, and M37, run on its own with the integer ALU rows, was killed too. M10 and M13 were found 9 and 5 lines below their recorded lines. No result is claimed here for the other 18 rows.
 
 CI run time
 ===========
