@@ -15,9 +15,10 @@ mkdir -p "$build/$unit"
 build=$(cd "$build/$unit" && pwd)
 export TMPDIR=/tmp
 cd "$root"
+source "$root/dv/coverage/flags.sh"
 
 verilator --binary --timing --assert -j 3 -Wno-fatal -Wno-lint -Wno-style \
-  --x-initial unique --x-assign unique \
+  --x-initial unique --x-assign unique "${coverage_build[@]}" \
   --top-module "$top" -Mdir "$build/obj" \
   "$root/rtl/zam_pkg.sv" \
   "$root"/rtl/zam_*_if.sv \
@@ -35,7 +36,7 @@ total_passed=0
 total_failed=0
 for seed in 1 2 3; do
   log="$build/seed$seed.log"
-  if ! "$build/obj/V$top" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed >"$log" 2>&1; then
+  if ! "$build/obj/V$top" +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed $(coverage_file "$unit-seed$seed") >"$log" 2>&1; then
     status=1
   fi
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1 || true)
