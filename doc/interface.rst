@@ -514,7 +514,7 @@ Data of a poisoned beat is written back as it was stored.
 Registers
 =========
 
-The APB4 slave has zero wait states (``pready_o`` is high whenever the unit is out of reset). Registers are 32 bits wide at the byte offsets below. Bytes whose ``pstrb_i`` bit is low are not written. ``pprot_i`` is ignored. ``pslverr_o`` is raised, with read data zero and no write, for an unmapped offset, a write to a read-only register and a read of a write-only register. ``irq_o`` is high while any bit of ``IRQ_STATUS`` is set whose ``IRQ_ENABLE`` bit is set.
+The APB4 slave has zero wait states. The one exception is an access whose setup phase falls in the first cycle after ``rst_ni`` rises, which gets one wait state (see Clock and reset). Registers are 32 bits wide at the byte offsets below. Bytes whose ``pstrb_i`` bit is low are not written. ``pprot_i`` is ignored. ``pslverr_o`` is raised, with read data zero and no write, for an unmapped offset, a write to a read-only register and a read of a write-only register. ``irq_o`` is high while any bit of ``IRQ_STATUS`` is set whose ``IRQ_ENABLE`` bit is set.
 
 .. list-table::
    :header-rows: 1
