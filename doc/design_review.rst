@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan followed. Every fault they could show with a concrete case is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test`` unless it is a protocol model, which runs in ``make model``.
+The architecture plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan followed, and the pipeline stages added later for the clock target were reviewed the same way (rows 16 to 18). Every fault they could show with a concrete case is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test`` unless it is a protocol model, which runs in ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +27,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - A recall arrives after the fill of L and before L's first issue. The recall blocked issue and waited for the first pass, so neither moved.
      - hang
      - A per-slot first-pass-owed bit, set at the last fill beat and cleared at the first issue. While it is set, a recall does not block issue and the slot wins issue arbitration.
-     - Protocol and pipeline models (``make model``, switch ``FIRST_PASS_OWED``). Tracker unit test (first-pass-owed priority under recall block). Top-level test ``recall_racing_fill``.
+     - Protocol and pipeline models (``make model``, switch ``FIRST_PASS_OWED``). Tracker unit test (first-pass-owed priority under recall block). Top-level tests ``recall_racing_fill`` and ``recall_livelock`` (32 recalls in a row, at least one op per acquisition).
    * - 4
      - L's ReadUnique waits on the line port while the home node holds it behind its own recall of L, and the recall waited for the fill.
      - hang
@@ -42,7 +42,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - A recall of a line with a long chain, among many ready slots under miss traffic, added up to about 79 cycles against 48.
      - missed target
      - The recall slot wins issue, a one-cycle bubble reads all eight banks at once, and recall write-backs have their own staging and lane priority.
-     - Top-level test ``recall_latency`` (asserts 48 cycles).
+     - Top-level tests ``recall_latency`` and ``recall_forced_staging`` (both assert 48 cycles).
    * - 7
      - Write-back entries held until the acknowledge capped the miss stream at 0.37 ops per cycle, and nothing stopped a fill from writing a victim slot before its readout.
      - missed target, data corruption
@@ -67,7 +67,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - Line A's last fill beat is accepted while its words are still staged and the slot's banks hold victim V. A recall in the next cycle finds no pass in flight, reads the banks and writes V's data back as A.
      - data corruption
      - First-pass-owed is set at the last fill beat. A recall of a slot whose fill is still staged forces the victim readout and the staged fill words through with issue bubbles, lets the owed first pass run, then reads out.
-     - Pipeline model (``make model``, switches ``FIRST_PASS_OWED`` and ``OWED_AT_LAST_BEAT``). Top-level test ``recall_after_last_beat``.
+     - Pipeline model (``make model``, switches ``FIRST_PASS_OWED`` and ``OWED_AT_LAST_BEAT``). Recall unit test (forced write-through). Top-level tests ``recall_after_last_beat``, ``recall_during_fill_staging`` and ``recall_forced_staging``.
    * - 12
      - A recall crosses a write-back of A. The acknowledge frees the table entry, and a new ReadUnique for A goes out while the "written back" response still waits on ``rcs_ready``. The home node then grants A elsewhere while the unit owns it again. A "not present" answer has the same hole.
      - two writers
@@ -88,3 +88,18 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - ambiguous specification
      - The specification fixes minimumNumber and maximumNumber, -0 below +0, and the canonical quiet NaN for every NaN result.
      - FP ALU unit test and reference model self-test against generated vectors.
+   * - 16
+     - Op X on line L sits in the second append stage with a hit on slot S in the cycle the recall readout of L releases S without a refill. The Append section held X and let it take a new slot, while the Recall section said an op appended in the readout cycle stays in the chain. Units following different rules would link X into an invalid slot that never refills, or leave L in two slots with two ReadUniques.
+     - ambiguous specification, hang or two writers
+     - One rule in both sections. The refill decision counts only linked ops. An op in the second append stage whose slot is released without a refill does not link, loses its hit and takes a new slot in the next cycle.
+     - Tracker unit test (release clashes in the second append stage). Top-level test ``append_in_recall_readout_cycle``.
+   * - 17
+     - VICTIM_ROW_FAILING_CASE
+     - missed target
+     - VICTIM_ROW_FIX
+     - VICTIM_ROW_COVER
+   * - 18
+     - Four recalls each find their slot's fill words still staged, all in one hot bank, and one forced slot at a time serves them. The fourth write-back ends about 48 cycles after its recall was accepted, and the recall unit test reached 52.
+     - missed target
+     - Every recall entry forces its own slot. The forced slots' fill words and victim readouts go first, and the bank scheduler asks for issue bubbles at once while a forced word waits.
+     - Recall unit test (four forced slots, handoff at most 32 cycles). Top-level test ``recall_forced_staging`` (asserts 48 cycles with fill staging full and the write lanes busy).
