@@ -12,6 +12,7 @@ module zam_barrier
     zam_direct_rsp_if.source response,
     zam_evt_if.source        release_evt,
 
+    input  logic     release_sent_i,  // event port took a release last cycle
     output logic     err_valid_o,
     output zam_err_t err_o,
     output logic     release_o
@@ -100,17 +101,31 @@ module zam_barrier
   logic [ZAM_BARRIERS-1:0] has_target_q;
   logic [1:0][ZAM_BARRIERS-1:0] pending_q;  // release owed, by completed generation
 
+  // RELEASES IN FLIGHT
+  // A release handed to the event arbiter can wait in its skid buffer, yet it
+  // must still make arrivals of its generation BUSY until the event port takes
+  // it. The arbiter keeps releases in order, so the handed-over releases are
+  // queued here and the head leaves on its sent pulse.
+  localparam int unsigned FLIGHT_DEPTH = 4;
+
+  logic       [FLIGHT_DEPTH-1:0] flight_valid_q;
+  logic       [FLIGHT_DEPTH-1:0] flight_live_q;  // not cleared since hand-over
+  barrier_t   [FLIGHT_DEPTH-1:0] flight_barrier_q;
+  logic       [FLIGHT_DEPTH-1:0] flight_generation_q;
+  logic       [FLIGHT_DEPTH-1:0] flight_hit;
+  logic                          flight_full;
+
   // FORWARDING
   // The RAM returns the old row when it is read in the cycle of a write, so
   // the update written in the previous cycle is kept here and replaces the
   // RAM half for the same barrier.
-  logic forward_valid_q;
-  barrier_t forward_barrier_q;
-  bar_state_t forward_state_q;
+  logic                          forward_valid_q;
+  barrier_t                      forward_barrier_q;
+  bar_state_t                    forward_state_q;
 
-  barrier_t barrier;
-  bar_state_t ram_state;
-  bar_state_t stored;
+  barrier_t                      barrier;
+  bar_state_t                    ram_state;
+  bar_state_t                    stored;
 
   assign barrier = update_req_q.barrier;
   assign ram_state = barrier[0] ? ram_rd_data[HALF_W+:STATE_W] : ram_rd_data[0+:STATE_W];
@@ -135,7 +150,7 @@ module zam_barrier
   assign count_before = has_target ? stored.count : '0;
 
   assign generation_error = update_req_q.generation != current_generation;
-  assign busy = pending_q[update_req_q.generation][barrier];
+  assign busy = pending_q[update_req_q.generation][barrier] | (|flight_hit);
   assign count_error = has_target && (stored.target != participants);
   assign counted = update_valid_q && !generation_error && !busy && !count_error;
   assign complete = counted && (count_before == ZAM_BAR_COUNT_W'(update_req_q.count_minus_one));
@@ -311,7 +326,88 @@ module zam_barrier
     release_evt.evt.generation = out_generation_q;
   end
 
-  assign release_evt.valid = rst_ni & out_valid_q;
+  // Hold the offer while the in-flight queue is full, so that no taken
+  // release goes untracked.
+  assign release_evt.valid = rst_ni & out_valid_q & ~flight_full;
+
+  // IN-FLIGHT QUEUE
+  // Entry 0 is the oldest. A release cleared before its hand-over still
+  // takes an entry to keep the sent pulses aligned, but it is not live.
+  logic                        flight_pop;
+  logic                        flight_push_live;
+  logic     [FLIGHT_DEPTH-1:0] flight_kept;  // valid after the pop
+  logic     [FLIGHT_DEPTH-1:0] flight_push_slot;
+  logic     [FLIGHT_DEPTH-1:0] flight_valid_d;
+  logic     [FLIGHT_DEPTH-1:0] flight_live_d;
+  barrier_t [FLIGHT_DEPTH-1:0] flight_barrier_d;
+  logic     [FLIGHT_DEPTH-1:0] flight_generation_d;
+
+  assign flight_full = flight_valid_q[FLIGHT_DEPTH-1];
+  assign flight_pop = release_sent_i & flight_valid_q[0];
+
+  // The first free slot after the pop takes the hand-over.
+  assign flight_kept = flight_pop ? {1'b0, flight_valid_q[FLIGHT_DEPTH-1:1]} : flight_valid_q;
+  assign flight_push_slot = ~flight_kept & {flight_kept[FLIGHT_DEPTH-2:0], 1'b1};
+  assign flight_push_live = out_live_q
+      & ~(ctrl_i.barrier_clear && ctrl_i.barrier_clear_id == out_barrier_q);
+
+  for (genvar slot = 0; slot < FLIGHT_DEPTH; slot++) begin : g_flight_hit
+    assign flight_hit[slot] = flight_valid_q[slot] & flight_live_q[slot]
+        & (flight_barrier_q[slot] == barrier)
+        & (flight_generation_q[slot] == update_req_q.generation);
+  end
+
+  always_comb begin
+    flight_valid_d      = flight_valid_q;
+    flight_live_d       = flight_live_q;
+    flight_barrier_d    = flight_barrier_q;
+    flight_generation_d = flight_generation_q;
+
+    if (ctrl_i.barrier_clear) begin
+      for (int i = 0; i < FLIGHT_DEPTH; i++) begin
+        if (flight_barrier_q[i] == ctrl_i.barrier_clear_id) begin
+          flight_live_d[i] = 1'b0;
+        end
+      end
+    end
+
+    if (flight_pop) begin
+      for (int i = 0; i < FLIGHT_DEPTH - 1; i++) begin
+        flight_valid_d[i]      = flight_valid_d[i+1];
+        flight_live_d[i]       = flight_live_d[i+1];
+        flight_barrier_d[i]    = flight_barrier_d[i+1];
+        flight_generation_d[i] = flight_generation_d[i+1];
+      end
+      flight_valid_d[FLIGHT_DEPTH-1] = 1'b0;
+      flight_live_d[FLIGHT_DEPTH-1]  = 1'b0;
+    end
+
+    if (release_taken) begin
+      for (int i = 0; i < FLIGHT_DEPTH; i++) begin
+        if (flight_push_slot[i]) begin
+          flight_valid_d[i]      = 1'b1;
+          flight_live_d[i]       = flight_push_live;
+          flight_barrier_d[i]    = out_barrier_q;
+          flight_generation_d[i] = out_generation_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flight_valid_q <= '0;
+      flight_live_q  <= '0;
+    end else begin
+      flight_valid_q <= flight_valid_d;
+      flight_live_q  <= flight_live_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flight_barrier_q    <= flight_barrier_d;
+    flight_generation_q <= flight_generation_d;
+  end
 
   // FLOP UPDATE
   // The arrival in the update stage was accepted before any clear seen in

@@ -331,15 +331,16 @@ module zam_top
 
   // BARRIER ENGINE
   zam_barrier u_barrier (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ctrl_i     (ctrl),
-      .arrive     (bar_bus),
-      .response   (barrier_rsp_bus),
-      .release_evt(release_bus),
-      .err_valid_o(err_valid[ERR_BARRIER]),
-      .err_o      (err[ERR_BARRIER]),
-      .release_o  (release_sent)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctrl_i        (ctrl),
+      .arrive        (bar_bus),
+      .response      (barrier_rsp_bus),
+      .release_evt   (release_bus),
+      .release_sent_i(response_perf.releases),
+      .err_valid_o   (err_valid[ERR_BARRIER]),
+      .err_o         (err[ERR_BARRIER]),
+      .release_o     (release_sent)
   );
 
   // INGRESS

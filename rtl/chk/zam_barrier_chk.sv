@@ -18,6 +18,7 @@ module zam_barrier_chk
     input logic                                release_valid,
     input logic                                release_ready,
     input zam_event_t                          release_evt,
+    input logic                                release_sent_i,
     input logic                                clear,
     input logic            [ZAM_BARRIER_W-1:0] clear_id,
     input logic                                err_valid_o,
@@ -29,12 +30,13 @@ module zam_barrier_chk
     input logic                rsp_push_ready,
 
     // UPDATE STAGE
-    input logic                              update_valid_q,
-    input logic                              has_target,
-    input logic        [ZAM_BAR_COUNT_W-1:0] stored_count,
-    input logic        [ZAM_BAR_COUNT_W-1:0] stored_target,
-    input logic                              counted,
-    input zam_status_e                       status,
+    input logic                               update_valid_q,
+    input zam_bar_req_t                       update_req_q,
+    input logic                               has_target,
+    input logic         [ZAM_BAR_COUNT_W-1:0] stored_count,
+    input logic         [ZAM_BAR_COUNT_W-1:0] stored_target,
+    input logic                               counted,
+    input zam_status_e                        status,
 
     // PER-BARRIER STATE AND RELEASE OUTPUT
     input logic [ ZAM_BARRIERS-1:0]                   generation_q,
@@ -45,7 +47,14 @@ module zam_barrier_chk
     input logic                                       out_generation_q,
     input logic                                       out_load,
     input logic [ ZAM_BARRIERS-1:0]                   release_request,
-    input logic [ZAM_BARRIER_W-1:0]                   release_index
+    input logic [ZAM_BARRIER_W-1:0]                   release_index,
+
+    // RELEASES IN FLIGHT
+    input logic [3:0]                    flight_valid_q,
+    input logic [3:0]                    flight_live_q,
+    input logic [3:0][ZAM_BARRIER_W-1:0] flight_barrier_q,
+    input logic [3:0]                    flight_generation_q,
+    input logic [3:0]                    flight_hit
 );
 
   // CHANNEL RULES
@@ -143,6 +152,45 @@ module zam_barrier_chk
       release_valid |-> release_evt.kind == ZAM_EVT_RELEASE && release_evt.src_id == '0
           && release_evt.txn_id == '0 && release_evt.line_addr == '0 && release_evt.reason == ZAM_WAKE_WRITE);
 
+  // BUSY WHILE A RELEASE IS OWED
+  // An arrival of the current generation is BUSY while that generation's
+  // release is either still owed or handed over and not yet taken at the
+  // event port.
+  logic arrival_generation_ok;
+  logic release_outstanding;
+
+  assign arrival_generation_ok = update_req_q.generation == generation_q[update_req_q.barrier];
+  assign release_outstanding =
+      pending_q[update_req_q.generation][update_req_q.barrier] | (|flight_hit);
+
+  a_busy_while_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_q && arrival_generation_ok && release_outstanding
+          |-> status == ZAM_ST_BAR_BUSY);
+
+  a_busy_only_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid_q && status == ZAM_ST_BAR_BUSY |-> release_outstanding);
+
+  a_flight_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((flight_valid_q + 4'd1) & flight_valid_q) == '0);
+
+  a_sent_was_handed_over :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_sent_i |-> flight_valid_q[0]);
+
+  a_offer_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> !flight_valid_q[3]);
+
+  // A handed-over release is no longer owed, and no second completion of its
+  // generation can be counted while it is in flight.
+  for (genvar slot = 0; slot < 4; slot++) begin : g_flight
+    a_flight_not_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flight_valid_q[slot] && flight_live_q[slot]
+            |-> !pending_q[flight_generation_q[slot]][flight_barrier_q[slot]]);
+  end
+
   // A live release with the channel ready leaves in the next cycle.
   a_release_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -163,37 +211,44 @@ endmodule
 bind zam_barrier zam_barrier_chk #(
     .RSP_DEPTH(RSP_DEPTH)
 ) u_zam_barrier_chk (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .arrive_valid    (arrive.valid),
-    .arrive_ready    (arrive.ready),
-    .arrive_req      (arrive.req),
-    .response_valid  (response.valid),
-    .response_ready  (response.ready),
-    .response_rsp    (response.rsp),
-    .release_valid   (release_evt.valid),
-    .release_ready   (release_evt.ready),
-    .release_evt     (release_evt.evt),
-    .clear           (ctrl_i.barrier_clear),
-    .clear_id        (ctrl_i.barrier_clear_id),
-    .err_valid_o     (err_valid_o),
-    .err_o           (err_o),
-    .credit_q        (credit_q),
-    .rsp_count       (u_rsp_queue.count_o),
-    .rsp_push_ready  (rsp_push_ready),
-    .update_valid_q  (update_valid_q),
-    .has_target      (has_target),
-    .stored_count    (stored.count),
-    .stored_target   (stored.target),
-    .counted         (counted),
-    .status          (status),
-    .generation_q    (generation_q),
-    .pending_q       (pending_q),
-    .out_valid_q     (out_valid_q),
-    .out_live_q      (out_live_q),
-    .out_barrier_q   (out_barrier_q),
-    .out_generation_q(out_generation_q),
-    .out_load        (out_load),
-    .release_request (release_request),
-    .release_index   (release_index)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .arrive_valid       (arrive.valid),
+    .arrive_ready       (arrive.ready),
+    .arrive_req         (arrive.req),
+    .response_valid     (response.valid),
+    .response_ready     (response.ready),
+    .response_rsp       (response.rsp),
+    .release_valid      (release_evt.valid),
+    .release_ready      (release_evt.ready),
+    .release_evt        (release_evt.evt),
+    .release_sent_i     (release_sent_i),
+    .clear              (ctrl_i.barrier_clear),
+    .clear_id           (ctrl_i.barrier_clear_id),
+    .err_valid_o        (err_valid_o),
+    .err_o              (err_o),
+    .credit_q           (credit_q),
+    .rsp_count          (u_rsp_queue.count_o),
+    .rsp_push_ready     (rsp_push_ready),
+    .update_valid_q     (update_valid_q),
+    .update_req_q       (update_req_q),
+    .has_target         (has_target),
+    .stored_count       (stored.count),
+    .stored_target      (stored.target),
+    .counted            (counted),
+    .status             (status),
+    .generation_q       (generation_q),
+    .pending_q          (pending_q),
+    .out_valid_q        (out_valid_q),
+    .out_live_q         (out_live_q),
+    .out_barrier_q      (out_barrier_q),
+    .out_generation_q   (out_generation_q),
+    .out_load           (out_load),
+    .release_request    (release_request),
+    .release_index      (release_index),
+    .flight_valid_q     (flight_valid_q),
+    .flight_live_q      (flight_live_q),
+    .flight_barrier_q   (flight_barrier_q),
+    .flight_generation_q(flight_generation_q),
+    .flight_hit         (flight_hit)
 );

@@ -17,6 +17,7 @@ verilator --binary --timing --assert -j 3 -Wno-fatal -Wno-lint -Wno-style \
   -f "$root/rtl/lib/zam_lib.f" \
   "$root"/dv/models/fakeregfile_*.sv \
   "$root/rtl/zam_barrier.sv" \
+  "$root/rtl/zam_response_evt.sv" \
   -f "$root/rtl/lib/zam_lib_chk.f" \
   "$root/rtl/chk/zam_barrier_chk.sv" \
   "$root/dv/unit/barrier/tb_barrier.sv" >"$build/build.log" 2>&1 || {

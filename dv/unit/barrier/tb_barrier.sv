@@ -18,20 +18,45 @@ module tb_barrier;
   zam_bar_if arrive ();
   zam_direct_rsp_if response ();
   zam_evt_if release_evt ();
-  logic     err_valid;
-  zam_err_t err;
-  logic     release_pulse;
+  zam_evt_if wake_evt ();
+  logic       err_valid;
+  zam_err_t   err;
+  logic       release_pulse;
+  logic       release_sent;
+  logic       wake_sent;
+  logic       evt_valid;
+  logic       evt_ready;
+  zam_event_t evt;
 
   zam_barrier dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .ctrl_i     (ctrl),
-      .arrive     (arrive),
-      .response   (response),
-      .release_evt(release_evt),
-      .err_valid_o(err_valid),
-      .err_o      (err),
-      .release_o  (release_pulse)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ctrl_i        (ctrl),
+      .arrive        (arrive),
+      .response      (response),
+      .release_evt   (release_evt),
+      .release_sent_i(release_sent),
+      .err_valid_o   (err_valid),
+      .err_o         (err),
+      .release_o     (release_pulse)
+  );
+
+  // EVENT PORT
+  // A release stays pending until the event port takes it, and the event
+  // arbiter can hold two, so the port is modelled by that arbiter.
+  assign wake_evt.valid = 1'b0;
+  assign wake_evt.evt   = '0;
+
+  zam_response_evt u_event_port (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .release_evt   (release_evt),
+      .wake_evt      (wake_evt),
+      .evt_valid_o   (evt_valid),
+      .evt_ready_i   (evt_ready),
+      .evt_o         (evt),
+      .release_sent_o(release_sent),
+      .wake_sent_o   (wake_sent)
   );
 
   // CHECK COUNTS
@@ -71,40 +96,50 @@ module tb_barrier;
   typedef struct {
     bit     generation;
     longint offer_cycle;
-    longint taken_cycle;  // -1 while offered
+    longint taken_cycle;  // at the event port, -1 before
   } observed_t;
 
-  item_t           todo                 [BARRIERS] [$];
-  expected_t       expected             [BARRIERS] [$];
-  observed_t       observed             [BARRIERS] [$];
-  int              match_exp            [BARRIERS];
-  int              match_obs            [BARRIERS];
-  bit              model_gen            [BARRIERS];
-  int              model_count          [BARRIERS];
-  int              model_target         [BARRIERS];
-  int              last_release         [BARRIERS] [2];  // expected index, -1 if none
-  int              err_expected         [BARRIERS];
-  int              err_seen             [BARRIERS];
+  typedef struct {
+    int barrier;
+    int index;
+  } handed_t;
 
-  bit              got                  [ ENTRIES];
-  zam_direct_rsp_t got_rsp              [ ENTRIES];
-  longint          got_cycle            [ ENTRIES];
-  bit              entry_busy           [ ENTRIES];
-  int              entry_barrier        [ ENTRIES];
+  item_t todo[BARRIERS][$];
+  expected_t expected[BARRIERS][$];
+  observed_t observed[BARRIERS][$];
+  int match_exp[BARRIERS];
+  int match_obs[BARRIERS];
+  bit model_gen[BARRIERS];
+  int model_count[BARRIERS];
+  int model_target[BARRIERS];
+  int last_release[BARRIERS][2];  // expected index, -1 if none
+  int err_expected[BARRIERS];
+  int err_seen[BARRIERS];
 
-  int              status_count         [       8];
-  int              total_ok = 0;
-  int              total_busy = 0;
-  int              total_error = 0;
-  int              total_releases = 0;
-  int              total_dropped = 0;
-  int              total_clears = 0;
-  int              taken_count = 0;
-  int              pulse_count = 0;
-  int              ambiguous = 0;
-  int              max_latency = 0;
-  bit              latency_check = 1'b0;
-  int              latency_checked = 0;
+  bit got[ENTRIES];
+  zam_direct_rsp_t got_rsp[ENTRIES];
+  longint got_cycle[ENTRIES];
+  bit entry_busy[ENTRIES];
+  int entry_barrier[ENTRIES];
+
+  int status_count[8];
+  int total_ok = 0;
+  int total_busy = 0;
+  int total_error = 0;
+  int total_releases = 0;
+  int total_dropped = 0;
+  int total_clears = 0;
+  int taken_count = 0;
+  handed_t handed[$];  // releases in the arbiter, oldest first
+  int port_offers = 0;
+  int port_taken = 0;
+  bit port_was_valid = 1'b0;
+  bit port_was_taken = 1'b0;
+  int pulse_count = 0;
+  int ambiguous = 0;
+  int max_latency = 0;
+  bit latency_check = 1'b0;
+  int latency_checked = 0;
 
   function automatic void model_reset();
     for (int b = 0; b < BARRIERS; b++) begin
@@ -127,6 +162,11 @@ module tb_barrier;
     end
     pulse_count = 0;
     taken_count = 0;
+    handed.delete();
+    port_offers = 0;
+    port_taken = 0;
+    port_was_valid = 1'b0;
+    port_was_taken = 1'b0;
   endfunction
 
   // Pair completions with observed releases of the same barrier in order.
@@ -311,8 +351,11 @@ module tb_barrier;
     end
     check(pulse_count == taken_count, $sformatf(
           "%0d release counter pulses for %0d releases", pulse_count, taken_count));
+    check(handed.size() == 0 && port_taken == taken_count, $sformatf(
+          "%0d releases at the event port for %0d handed over", port_taken, taken_count));
     pulse_count = 0;
     taken_count = 0;
+    port_taken  = 0;
   endfunction
 
   // STIMULUS STATE
@@ -380,7 +423,7 @@ module tb_barrier;
     }
     : '0;
     response.ready = $urandom_range(99) < rsp_ready_pct;
-    release_evt.ready = $urandom_range(99) < rel_ready_pct;
+    evt_ready = $urandom_range(99) < rel_ready_pct;
     ctrl = '0;
     ctrl.barrier_clear = clear_now;
     ctrl.barrier_clear_id = ZAM_BARRIER_W'(clear_id);
@@ -392,7 +435,8 @@ module tb_barrier;
 
   task automatic monitor();
     if (!rst_n) begin
-      check(!arrive.ready && !response.valid && !release_evt.valid, "outputs quiet in reset");
+      check(!arrive.ready && !response.valid && !release_evt.valid && !evt_valid,
+            "outputs quiet in reset");
       return;
     end
 
@@ -434,12 +478,32 @@ module tb_barrier;
         observed[b].push_back('{release_evt.evt.generation, cycle, -1});
       end
       if (release_evt.ready) begin
-        observed[b][observed[b].size()-1].taken_cycle = cycle;
+        handed.push_back('{b, observed[b].size() - 1});
         taken_count++;
       end
     end
     rel_was_valid = release_evt.valid;
     rel_was_taken = release_evt.valid && release_evt.ready;
+
+    // Event port, which passes releases in hand-over order
+    if (evt_valid) begin
+      if (!port_was_valid || port_was_taken) port_offers++;
+      if (evt_ready) begin
+        check(handed.size() != 0, "release at the event port was handed over");
+        if (handed.size() != 0) begin
+          handed_t h;
+          h = handed.pop_front();
+          check(
+              evt.kind == ZAM_EVT_RELEASE && int'(evt.barrier) == h.barrier
+                && evt.generation == observed[h.barrier][h.index].generation,
+              "event port keeps the release order");
+          observed[h.barrier][h.index].taken_cycle = cycle;
+        end
+        port_taken++;
+      end
+    end
+    port_was_valid = evt_valid;
+    port_was_taken = evt_valid && evt_ready;
 
     // Release counter pulse of the previous cycle
     if (release_pulse) pulse_count++;
@@ -478,13 +542,13 @@ module tb_barrier;
     end
     rsp_ready_pct = 100;
     rel_ready_pct = 100;
-    while ((!model_idle() || release_evt.valid || response.valid) && spins < limit) begin
+    while ((!model_idle() || release_evt.valid || evt_valid || response.valid) && spins < limit) begin
       run_cycle();
       spins++;
     end
     repeat (12) run_cycle();
     check(spins < limit, "drain finished");
-    check(!release_evt.valid && !response.valid, "unit idle after drain");
+    check(!release_evt.valid && !evt_valid && !response.valid, "unit idle after drain");
     model_final_check();
     rsp_ready_pct = saved_rsp;
     rel_ready_pct = saved_rel;
@@ -536,6 +600,7 @@ module tb_barrier;
   task automatic test_one_participant_stalled();
     clear_status();
     rel_ready_pct = 0;
+    port_offers = 0;
     idle_pct = 0;
     // Two barriers of one row, interleaved, then one barrier back to back
     send(8, 1, 1'b0);
@@ -551,11 +616,33 @@ module tb_barrier;
     repeat (40) run_cycle();
     check(total_status(ZAM_ST_BAR_BUSY) == 4,
           "third completion with both releases pending is busy");
-    check(observed[8].size() + observed[9].size() + observed[12].size() == 1,
-          "stalled channel holds a single offered release");
+    check(port_offers == 1, "stalled port holds a single offered release");
     rel_ready_pct = 100;
     drain(400);
     check(total_status(ZAM_ST_OK) == 6, "two completions per barrier counted");
+  endtask
+
+  // Generation 1 and then generation 0 complete behind a stalled event port,
+  // so both releases can sit in the event arbiter. A further arrival for
+  // generation 1 must still be BUSY.
+  task automatic test_busy_behind_arbiter(int b, int n);
+    clear_status();
+    send_generation(b, n, 1'b0);
+    drain(400);
+    clear_status();
+    rel_ready_pct = 0;
+    port_offers   = 0;
+    send_generation(b, n, 1'b1);
+    send_generation(b, n, 1'b0);
+    send(b, n, 1'b1);
+    repeat (40) run_cycle();
+    check(total_status(ZAM_ST_OK) == 2 * n, $sformatf(
+          "barrier %0d: two generations of %0d counted behind a stalled port", b, n));
+    check(total_status(ZAM_ST_BAR_BUSY) == 1, $sformatf(
+          "barrier %0d: generation 1 arrival busy while its release waits", b));
+    check(port_offers == 1, "stalled port holds a single offered release");
+    rel_ready_pct = 100;
+    drain(400);
   endtask
 
   task automatic test_generation_wrap();
@@ -625,7 +712,7 @@ module tb_barrier;
             generation: drive_item.generation
         };
         response.ready = 1'b1;
-        release_evt.ready = 1'b1;
+        evt_ready = 1'b1;
         ctrl = '0;
         ctrl.barrier_clear = 1'b1;
         ctrl.barrier_clear_id = ZAM_BARRIER_W'(32);
@@ -749,7 +836,7 @@ module tb_barrier;
     arrive.valid = 1'b0;
     arrive.req = '0;
     response.ready = 1'b0;
-    release_evt.ready = 1'b0;
+    evt_ready = 1'b0;
     clear_status();
 
     reset_unit(4);
@@ -762,6 +849,8 @@ module tb_barrier;
     test_multi_participant();
     test_mismatch();
     test_one_participant_stalled();
+    test_busy_behind_arbiter(50, 1);
+    test_busy_behind_arbiter(51, 4);
     test_generation_wrap();
     test_clear();
     test_latency();
