@@ -90,7 +90,7 @@ Read-modify-write pipeline
    * - P1
      - SECDED decode and correction, forwarding selection among the older passes that will be at P4 to P7
    * - P2
-     - execute: integer ALU, first FP stage; final 2:1 forwarding mux from P3
+     - execute: integer ALU over three old value sources, first FP stage
    * - P3, P4
      - FP stages two and three, integer result delayed
    * - P5
@@ -98,7 +98,9 @@ Read-modify-write pipeline
    * - P6, P7
      - forwarding history over the bank read-during-write window
 
-The pipeline never stalls. The write stage is at one depth for every op, so two passes never meet on a bank write port. The loop from the execute result back to the execute input is one 64-bit add and one 2:1 mux.
+The pipeline never stalls. The write stage is at one depth for every op, so two passes never meet on a bank write port.
+
+The old value at P2 comes from one of three sources: the low or the high word of the P3 result, or a value chosen at P1 from the bank and the older passes (with the FP word of the write stage). The ALU computes the add, the compare and the logic result for each source in parallel and picks the result afterwards, in one AND-OR level whose selects all come from registers. The loop from the P3 result back to itself is therefore one 64-bit add and that select.
 
 Bank ports are shared by priority. The pipeline reads at P0 and writes at P5. Fill words and readout words use the ports it leaves free. A word that has waited 8 cycles makes the line buffer ask for an issue bubble.
 

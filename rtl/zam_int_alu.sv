@@ -2,15 +2,23 @@
 module zam_int_alu
   import zam_pkg::*;
 (
-    input  zam_class_e                                      op_class_i,
-    input  zam_size_e                                       size_i,
-    input  logic       [ZAM_BYTE_IDX_W-1:0]                 byte_offset_i,
-    input  logic       [               1:0][ZAM_WORD_W-1:0] old_i,
-    input  logic       [               1:0][ZAM_WORD_W-1:0] combined_i,      // lane-placed
-    input  logic       [               1:0][ZAM_WORD_W-1:0] compare_i,       // lane-placed
-    output logic       [               1:0][ZAM_WORD_W-1:0] new_o,
-    output logic                                            stores_o,
-    output logic                                            compare_equal_o
+    input zam_class_e                      op_class_i,
+    input zam_size_e                       size_i,
+    input logic       [ZAM_BYTE_IDX_W-1:0] byte_offset_i,
+
+    // OLD VALUE SOURCES, ONE-HOT PER HALF
+    input logic [1:0][ZAM_WORD_W-1:0] near_i,  // result of the pass one stage ahead
+    input logic [1:0][ZAM_WORD_W-1:0] far_i,  // any other forward or the bank
+    input logic [1:0] near_low_i,  // the half takes near_i[0]
+    input logic [1:0] near_high_i,  // the half takes near_i[1]
+    input logic [1:0] far_sel_i,  // the half takes far_i
+
+    input  logic [1:0][ZAM_WORD_W-1:0] combined_i,      // lane-placed
+    input  logic [1:0][ZAM_WORD_W-1:0] compare_i,       // lane-placed
+    output logic [1:0][ZAM_WORD_W-1:0] old_o,
+    output logic [1:0][ZAM_WORD_W-1:0] new_o,
+    output logic                       stores_o,
+    output logic                       compare_equal_o
 );
 
   localparam int unsigned WORD_BYTES = ZAM_WORD_W / 8;
@@ -40,115 +48,168 @@ module zam_int_alu
     assign sign_mask[8*index+:8] = {top_byte[index], 7'd0};
   end
 
-  // ADD
-  // Bytes below the lane add zero, so no carry enters it; bytes above it are
-  // restored by the lane merge. The adder selects its carry per 16-bit block,
-  // which keeps the forwarding loop near one block add and three muxes even
-  // where synthesis maps a plain add to a ripple chain.
+  // CLASS DECODE
+  logic is_add;
+  logic is_logic;
+  logic is_order;
+  logic is_swap;
+  logic is_compare;
+  logic signed_order;
+  logic take_max;
+
+  assign is_add = op_class_i == ZAM_CL_ADD;
+  assign is_logic = op_class_i == ZAM_CL_LOGIC;
+  assign is_order = op_class_i inside {ZAM_CL_SMAX, ZAM_CL_SMIN, ZAM_CL_UMAX, ZAM_CL_UMIN};
+  assign is_swap = op_class_i == ZAM_CL_SWAP;
+  assign is_compare = op_class_i == ZAM_CL_CMP;
+  assign signed_order = op_class_i inside {ZAM_CL_SMAX, ZAM_CL_SMIN};
+  assign take_max = op_class_i inside {ZAM_CL_SMAX, ZAM_CL_UMAX};
+
+  // CANDIDATES
+  // Every class result is computed for each of the three old values, and one
+  // AND-OR level picks the result at the end. The selects come from registers,
+  // so the loop from the near result back to itself is one add and that level.
+  localparam int unsigned SOURCES = 3;
   localparam int unsigned BLOCK_W = 16;
   localparam int unsigned BLOCKS = ZAM_WORD_W / BLOCK_W;
 
-  logic [ZAM_WORD_W-1:0] operand;
-  logic [ZAM_WORD_W-1:0] sum;
-  logic [BLOCKS-1:0] carry;
+  logic [   SOURCES-1:0][1:0][ZAM_WORD_W-1:0] candidate;
+  logic [   SOURCES-1:0][1:0]                 source_sel;
+  logic [ZAM_WORD_W-1:0]                      operand;
+  logic [ZAM_WORD_W-1:0]                      operand_key;
+  logic [ZAM_WORD_W-1:0]                      key_flip;
 
-  assign operand  = combined_i[0] & lane_mask;
-  assign carry[0] = 1'b0;
+  assign candidate[0] = {near_i[0], near_i[0]};
+  assign candidate[1] = {near_i[1], near_i[1]};
+  assign candidate[2] = far_i;
+  assign source_sel[0] = near_low_i;
+  assign source_sel[1] = near_high_i;
+  assign source_sel[2] = far_sel_i;
 
-  for (genvar block = 0; block < BLOCKS; block++) begin : g_add
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Bit 0 of the carried sum only injects the carry, and the top block's
-    // carry out leaves the word.
-    logic [  BLOCK_W:0] sum_no_carry;
-    logic [BLOCK_W+1:0] sum_carry;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign sum_no_carry = {1'b0, old_i[0][BLOCK_W*block+:BLOCK_W]}
-                        + {1'b0, operand[BLOCK_W*block+:BLOCK_W]};
-    assign sum_carry = {1'b0, old_i[0][BLOCK_W*block+:BLOCK_W], 1'b1}
-                     + {1'b0, operand[BLOCK_W*block+:BLOCK_W], 1'b1};
-    assign sum[BLOCK_W*block+:BLOCK_W] = carry[block] ? sum_carry[BLOCK_W:1]
-                                                      : sum_no_carry[BLOCK_W-1:0];
-    if (block < BLOCKS - 1) begin : g_carry
-      assign carry[block+1] = carry[block] ? sum_carry[BLOCK_W+1] : sum_no_carry[BLOCK_W];
-    end
-  end
-
-  // LOGIC
-  logic [ZAM_WORD_W-1:0] logic_result;
-
-  assign logic_result = (old_i[0] & combined_i[0]) ^ combined_i[1];
-
-  // MAX AND MIN
   // Flipping the lane sign bit turns the signed order into the unsigned one.
-  logic                  signed_order;
-  logic                  take_max;
-  logic [ZAM_WORD_W-1:0] old_key;
-  logic [ZAM_WORD_W-1:0] operand_key;
-  logic                  old_below;
-  logic                  take_operand;
+  assign operand = combined_i[0] & lane_mask;
+  assign key_flip = signed_order ? sign_mask : '0;
+  assign operand_key = operand ^ key_flip;
 
-  assign signed_order = op_class_i inside {ZAM_CL_SMAX, ZAM_CL_SMIN};
-  assign take_max = op_class_i inside {ZAM_CL_SMAX, ZAM_CL_UMAX};
-  assign old_key = (old_i[0] & lane_mask) ^ (signed_order ? sign_mask : '0);
-  assign operand_key = operand ^ (signed_order ? sign_mask : '0);
+  logic [SOURCES-1:0][ZAM_WORD_W-1:0] sum;
+  logic [SOURCES-1:0][ZAM_WORD_W-1:0] logic_result;
+  logic [SOURCES-1:0]                 take_operand;
+  logic [SOURCES-1:0]                 equal_low;
+  logic [SOURCES-1:0]                 equal_high;
 
-  // The compare is split into 16-bit blocks for the same reason as the add.
-  logic [BLOCKS-1:0] block_below;
-  logic [BLOCKS-1:0] block_equal;
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source
+    logic [ZAM_WORD_W-1:0] old_low;
+    logic [ZAM_WORD_W-1:0] old_high;
 
-  for (genvar block = 0; block < BLOCKS; block++) begin : g_compare
-    assign block_below[block] = old_key[BLOCK_W*block+:BLOCK_W]
-                              < operand_key[BLOCK_W*block+:BLOCK_W];
-    assign block_equal[block] = old_key[BLOCK_W*block+:BLOCK_W]
-                              == operand_key[BLOCK_W*block+:BLOCK_W];
+    assign old_low  = candidate[source][0];
+    assign old_high = candidate[source][1];
+
+    // ADD
+    // Bytes below the lane add zero, so no carry enters it, and bytes above
+    // it are restored by the final select. The carry is selected per 16-bit
+    // block, which keeps the add near one block add and three muxes even where
+    // synthesis maps a plain add to a ripple chain.
+    logic [BLOCKS-1:0] carry;
+
+    assign carry[0] = 1'b0;
+
+    for (genvar block = 0; block < BLOCKS; block++) begin : g_add
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Bit 0 of the carried sum only injects the carry, and the top block's
+      // carry out leaves the word.
+      logic [  BLOCK_W:0] sum_no_carry;
+      logic [BLOCK_W+1:0] sum_carry;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign sum_no_carry = {1'b0, old_low[BLOCK_W*block+:BLOCK_W]}
+                          + {1'b0, operand[BLOCK_W*block+:BLOCK_W]};
+      assign sum_carry = {1'b0, old_low[BLOCK_W*block+:BLOCK_W], 1'b1}
+                       + {1'b0, operand[BLOCK_W*block+:BLOCK_W], 1'b1};
+      assign sum[source][BLOCK_W*block+:BLOCK_W] = carry[block] ? sum_carry[BLOCK_W:1]
+                                                                : sum_no_carry[BLOCK_W-1:0];
+      if (block < BLOCKS - 1) begin : g_carry
+        assign carry[block+1] = carry[block] ? sum_carry[BLOCK_W+1] : sum_no_carry[BLOCK_W];
+      end
+    end
+
+    // LOGIC
+    assign logic_result[source] = (old_low & combined_i[0]) ^ combined_i[1];
+
+    // MAX AND MIN
+    // The compare is split into 16-bit blocks for the same reason as the add.
+    logic [ZAM_WORD_W-1:0] old_key;
+    logic [    BLOCKS-1:0] block_below;
+    logic [    BLOCKS-1:0] block_equal;
+    logic                  old_below;
+
+    assign old_key = (old_low & lane_mask) ^ key_flip;
+
+    for (genvar block = 0; block < BLOCKS; block++) begin : g_compare
+      assign block_below[block] = old_key[BLOCK_W*block+:BLOCK_W]
+                                < operand_key[BLOCK_W*block+:BLOCK_W];
+      assign block_equal[block] = old_key[BLOCK_W*block+:BLOCK_W]
+                                == operand_key[BLOCK_W*block+:BLOCK_W];
+    end
+
+    always_comb begin
+      old_below = 1'b0;
+      for (int block = 0; block < BLOCKS; block++) begin
+        old_below = block_below[block] | (block_equal[block] & old_below);
+      end
+    end
+
+    assign take_operand[source] = take_max ? old_below : ~old_below;
+
+    // COMPARE
+    assign equal_low[source] = ((old_low ^ compare_i[0]) & lane_mask) == '0;
+    assign equal_high[source] = old_high == compare_i[1];
   end
 
+  // OLD VALUE
   always_comb begin
-    old_below = 1'b0;
-    for (int block = 0; block < BLOCKS; block++) begin
-      old_below = block_below[block] | (block_equal[block] & old_below);
+    old_o = '0;
+    for (int half = 0; half < 2; half++) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        old_o[half] |= {ZAM_WORD_W{source_sel[source][half]}} & candidate[source][half];
+      end
     end
   end
-  assign take_operand = take_max ? old_below : ~old_below;
 
-  // COMPARE
-  logic equal_low;
-  logic equal_high;
-  logic equal;
+  // RESULT SELECT
+  // The order and compare outcomes are single bits, so they are reduced over
+  // the sources before they reach the select.
+  logic [SOURCES-1:0] low_sel;
+  logic [SOURCES-1:0] high_sel;
+  logic               equal;
+  logic               take;
+  logic               write_low;  // the lane takes the combined operand
 
-  assign equal_low = ((old_i[0] ^ compare_i[0]) & lane_mask) == '0;
-  assign equal_high = old_i[1] == compare_i[1];
-  assign equal = equal_low & (~pair | equal_high);
-
-  // LANE RESULT
-  logic [ZAM_WORD_W-1:0] lane_result;
-
-  always_comb begin
-    unique case (op_class_i)
-      ZAM_CL_ADD: lane_result = sum;
-      ZAM_CL_LOGIC: lane_result = logic_result;
-      ZAM_CL_SMAX, ZAM_CL_SMIN, ZAM_CL_UMAX, ZAM_CL_UMIN:
-      lane_result = take_operand ? combined_i[0] : old_i[0];
-      ZAM_CL_SWAP: lane_result = combined_i[0];
-      ZAM_CL_CMP: lane_result = equal ? combined_i[0] : old_i[0];
-      default: lane_result = old_i[0];
-    endcase
+  for (genvar source = 0; source < SOURCES; source++) begin : g_sel
+    assign low_sel[source]  = source_sel[source][0];
+    assign high_sel[source] = source_sel[source][1];
   end
 
-  assign new_o[0] = (lane_result & lane_mask) | (old_i[0] & ~lane_mask);
-  assign new_o[1] = (pair && op_class_i == ZAM_CL_CMP && equal) ? combined_i[1] : old_i[1];
+  assign equal = (|(equal_low & low_sel)) & (~pair | (|(equal_high & high_sel)));
+  assign take = |(take_operand & low_sel);
+  assign write_low = is_swap | (is_order & take) | (is_compare & equal);
+
+  always_comb begin
+    new_o[0] = {ZAM_WORD_W{write_low}} & lane_mask & combined_i[0];
+    for (int source = 0; source < SOURCES; source++) begin
+      logic                  use_source;
+      logic [ZAM_WORD_W-1:0] keep_mask;
+      use_source = source_sel[source][0];
+      keep_mask  = ~lane_mask | {ZAM_WORD_W{!(is_add || is_logic || write_low)}};
+      new_o[0] |= {ZAM_WORD_W{use_source && is_add}} & lane_mask & sum[source];
+      new_o[0] |= {ZAM_WORD_W{use_source && is_logic}} & lane_mask & logic_result[source];
+      new_o[0] |= {ZAM_WORD_W{use_source}} & keep_mask & candidate[source][0];
+    end
+  end
+
+  assign new_o[1] = (pair && is_compare && equal) ? combined_i[1] : old_o[1];
 
   // FLAGS
-  always_comb begin
-    unique case (op_class_i)
-      ZAM_CL_ADD, ZAM_CL_LOGIC, ZAM_CL_SWAP, ZAM_CL_SMAX, ZAM_CL_SMIN, ZAM_CL_UMAX, ZAM_CL_UMIN:
-      stores_o = 1'b1;
-      ZAM_CL_CMP: stores_o = equal;
-      default: stores_o = 1'b0;
-    endcase
-  end
-
+  assign stores_o = is_add | is_logic | is_swap | is_order | (is_compare & equal);
   assign compare_equal_o = (op_class_i inside {ZAM_CL_CMP, ZAM_CL_WAIT}) & equal;
 
 endmodule

@@ -27,15 +27,12 @@ module zam_lb_forward
     output logic [1:0][ZAM_WORD_W-1:0] base_o,
     output logic [1:0] bank_used_o,
 
-    // SELECTION AT EXECUTE
-    input logic [1:0] near_low_i,
-    input logic [1:0] near_high_i,
+    // SELECTION AT EXECUTE, OTHER THAN THE STAGE 3 RESULT
     input logic [1:0] fp_i,
     input logic [1:0] base_sel_i,
     input logic [1:0][ZAM_WORD_W-1:0] base_i,
-    input logic [1:0][ZAM_WORD_W-1:0] near_value_i,  // execute result registered at stage 3
     input logic [ZAM_WORD_W-1:0] fp_word_i,  // FP word at the write stage
-    output logic [1:0][ZAM_WORD_W-1:0] old_o
+    output logic [1:0][ZAM_WORD_W-1:0] far_o
 );
 
   // MATCH
@@ -78,11 +75,9 @@ module zam_lb_forward
     end
 
     // EXECUTE INPUT
-    // One-hot AND-OR with registered selects, so the loop from the stage 3
-    // result and the FP word each add one gate level in front of the adder.
-    assign old_o[half] = ({ZAM_WORD_W{near_low_i[half]}} & near_value_i[0])
-                       | ({ZAM_WORD_W{near_high_i[half]}} & near_value_i[1])
-                       | ({ZAM_WORD_W{fp_i[half]}} & fp_word_i)
+    // The stage 3 result is not selected here. The ALU takes it directly and
+    // selects after the add, so that it stays out of the forwarding loop.
+    assign far_o[half] = ({ZAM_WORD_W{fp_i[half]}} & fp_word_i)
                        | ({ZAM_WORD_W{base_sel_i[half]}} & base_i[half]);
   end
 

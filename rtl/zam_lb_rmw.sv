@@ -238,6 +238,7 @@ module zam_lb_rmw
   pair_t                                                      base;
   logic      [       1:0]                                     bank_used;
   pair_t                                                      exec_old;
+  pair_t                                                      exec_far;
 
   for (genvar older = 0; older < OLDER - 1; older++) begin : g_older
     assign older_valid[older] = valid_q[older+2];
@@ -273,14 +274,11 @@ module zam_lb_rmw
       .base_sel_o   (base_sel),
       .base_o       (base),
       .bank_used_o  (bank_used),
-      .near_low_i   (near_low_q),
-      .near_high_i  (near_high_q),
       .fp_i         (fp_near_q),
       .base_sel_i   (base_sel_q),
       .base_i       (base_q),
-      .near_value_i (new_q[ZAM_STAGE_EXEC+1]),
       .fp_word_i    (write_word[0]),
-      .old_o        (exec_old)
+      .far_o        (exec_far)
   );
 
   // POISON AND DOUBLE-BIT ERRORS
@@ -360,9 +358,14 @@ module zam_lb_rmw
       .op_class_i     (op_q[2].op_class),
       .size_i         (op_q[2].size),
       .byte_offset_i  (op_q[2].byte_offset),
-      .old_i          (exec_old),
+      .near_i         (new_q[ZAM_STAGE_EXEC+1]),
+      .far_i          (exec_far),
+      .near_low_i     (near_low_q),
+      .near_high_i    (near_high_q),
+      .far_sel_i      (fp_near_q | base_sel_q),
       .combined_i     (combined_q[2]),
       .compare_i      (compare_q[2]),
+      .old_o          (exec_old),
       .new_o          (exec_new),
       .stores_o       (exec_stores),
       .compare_equal_o(exec_equal)

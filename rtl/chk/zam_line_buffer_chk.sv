@@ -19,6 +19,12 @@ module zam_line_buffer_chk
     input logic             pass_write_i,
     input logic             fp_out_valid_i,
 
+    // EXECUTE SOURCES
+    input logic [1:0] exec_valid_i,  // pass at execute, by half used
+    input logic [1:0] exec_near_low_i,
+    input logic [1:0] exec_near_high_i,
+    input logic [1:0] exec_far_i,
+
     // DIRECTORY
     input zam_slot_state_e [     ZAM_SLOTS-1:0] state_i,
     input logic                                 alloc_valid_i,
@@ -198,12 +204,20 @@ module zam_line_buffer_chk
 
     // A reset in the last two cycles drops reads that were in flight.
     a_readout_data_latency :
-    assert property ($past(rst_ni) && $past(rst_ni, 2)
-                     |-> data_valid_i[bank] == $past(read_valid_i[bank] && read_ready_i[bank], 2));
+    assert property ($past(
+        rst_ni
+    ) && $past(
+        rst_ni, 2
+    ) |-> data_valid_i[bank] == $past(
+        read_valid_i[bank] && read_ready_i[bank], 2
+    ));
 
     a_recall_data_latency :
-    assert property ($past(rst_ni) && $past(rst_ni, 2)
-                     |-> recall_data_valid_i[bank] == $past(
+    assert property ($past(
+        rst_ni
+    ) && $past(
+        rst_ni, 2
+    ) |-> recall_data_valid_i[bank] == $past(
         recall_read_valid_i[bank] && recall_read_ready_i[bank], 2
     ));
 
@@ -350,6 +364,16 @@ module zam_line_buffer_chk
     assert property (err_valid_i[bank] |-> int'(err_i[bank].word) == bank);
   end
 
+  // EXECUTE SOURCES
+  // The ALU ORs its three candidate results, so every used half must take
+  // exactly one old value source.
+  for (genvar half = 0; half < 2; half++) begin : g_exec
+    a_exec_one_source :
+    assert property (exec_valid_i[half] |-> $onehot(
+        {exec_near_low_i[half], exec_near_high_i[half], exec_far_i[half]}
+    ));
+  end
+
   // ERROR INJECTION
   a_inject_done_pulse :
   assert property (inject_done_i |=> !inject_done_i);
@@ -371,6 +395,10 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .retire_slot_i       (pass.retire_slot),
     .pass_write_i        (wr_valid),
     .fp_out_valid_i      (u_rmw.fp_out_valid),
+    .exec_valid_i        ({2{u_rmw.valid_q[2]}} & {u_rmw.pair[2], 1'b1}),
+    .exec_near_low_i     (u_rmw.near_low_q),
+    .exec_near_high_i    (u_rmw.near_high_q),
+    .exec_far_i          (u_rmw.fp_near_q | u_rmw.base_sel_q),
     .state_i             (dir.state),
     .alloc_valid_i       (dir.alloc_valid),
     .alloc_slot_i        (dir.alloc_slot),

@@ -7,6 +7,12 @@ module tb_int_alu;
   zam_size_e                                       size;
   logic       [ZAM_BYTE_IDX_W-1:0]                 byte_offset;
   logic       [               1:0][ZAM_WORD_W-1:0] old_words;
+  logic       [               1:0][ZAM_WORD_W-1:0] near;
+  logic       [               1:0][ZAM_WORD_W-1:0] far;
+  logic       [               1:0]                 near_low;
+  logic       [               1:0]                 near_high;
+  logic       [               1:0]                 far_sel;
+  logic       [               1:0][ZAM_WORD_W-1:0] old_seen;
   logic       [               1:0][ZAM_WORD_W-1:0] combined;
   logic       [               1:0][ZAM_WORD_W-1:0] compare;
   logic       [               1:0][ZAM_WORD_W-1:0] new_words;
@@ -21,13 +27,36 @@ module tb_int_alu;
       .op_class_i     (op_class),
       .size_i         (size),
       .byte_offset_i  (byte_offset),
-      .old_i          (old_words),
+      .near_i         (near),
+      .far_i          (far),
+      .near_low_i     (near_low),
+      .near_high_i    (near_high),
+      .far_sel_i      (far_sel),
       .combined_i     (combined),
       .compare_i      (compare),
+      .old_o          (old_seen),
       .new_o          (new_words),
       .stores_o       (stores),
       .compare_equal_o(compare_equal)
   );
+
+  // OLD VALUE SOURCES
+  // Each half takes the old word from a random source, and the sources not
+  // taken hold noise. Two halves never share a near word.
+  function automatic void place_old();
+    int source[2];
+    near = {random_word(), random_word()};
+    far = {random_word(), random_word()};
+    source[0] = $urandom_range(2);
+    do source[1] = $urandom_range(2); while (source[1] == source[0] && source[0] != 2);
+    for (int half = 0; half < 2; half++) begin
+      near_low[half]  = source[half] == 0;
+      near_high[half] = source[half] == 1;
+      far_sel[half]   = source[half] == 2;
+      if (source[half] == 2) far[half] = old_words[half];
+      else near[source[half]] = old_words[half];
+    end
+  endfunction
 
   // REFERENCE
   // Written from the class table: take the lane out, apply the operation on
@@ -190,6 +219,7 @@ module tb_int_alu;
     endcase
     byte_offset = ZAM_BYTE_IDX_W'(offset);
     old_words   = old_value;
+    place_old();
     if (bytes == 16) begin
       combined = swap_value;
       compare  = expected;
@@ -202,6 +232,10 @@ module tb_int_alu;
     #1;
 
     want = reference(op, bytes, offset, old_value, operand, toggle, expected, swap_value);
+    if (old_seen !== old_words) begin
+      lane_errors++;
+      if (failed + lane_errors <= 20) $display("FAIL old value not taken from its source");
+    end
     if (new_words !== want.new_words || stores !== want.stores
         || compare_equal !== want.compare_equal) begin
       lane_errors++;
