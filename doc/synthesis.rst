@@ -300,7 +300,7 @@ The changes behind these figures:
 - Barrier release. The 256-wide round-robin arbiter is now two levels of 16, a group arbiter and one member arbiter per group, each with its own pointer. The worst path from the clear input to an arbiter pointer went from 297.5 ps to 561.5 ps of slack. Releases still wait at most as long as before, because a completion is seen by the arbiter in the same cycle as before.
 - Error reports. The line buffer now has one report per word bank, so ``zam_csr`` takes twelve error sources instead of five. The register block counted each kind by indexing the count with the reported kind, which chained one adder per source. It now adds up one match bit per source and kind, which maps to an adder tree. The "before" row of ``zam_csr`` has the old counting with twelve sources.
 
-The forwarding loop runs from the execute result register (``u_rmw.new_q`` of stage 3) through the one-hot select in ``u_forward`` and ``u_int_alu`` back to the same register. It is one AND-OR level, the 64-bit carry-select add or the compare, and the class select of the ALU, so one select deeper than an add and a 2:1 mux. We measured it with an OpenSTA query from those registers to themselves on the netlists above:
+The forwarding loop runs from the execute result register (``u_rmw.new_q`` of stage 3) back to the same register. In the netlists above it went through the one-hot forward select in ``u_forward``, the 64-bit carry-select add or the compare, and the class select of ``u_int_alu``, so one select deeper than an add and a 2:1 mux. We measured it with an OpenSTA query from those registers to themselves:
 
 .. list-table::
    :header-rows: 1
@@ -319,9 +319,64 @@ The forwarding loop runs from the execute result register (``u_rmw.new_q`` of st
      - 712.9
      - 31
 
-The loop RTL did not change between the two runs, so the difference is in how abc mapped it. The loop has enough slack at WC, so we left its depth as it is.
+The loop RTL did not change between those two runs, so the difference is in how abc mapped it.
 
 In the line buffer the worst path is now the directory lookup, a path from input to output that did not change either and had 48.8 ps of slack in the run before. The worst path between registers runs from the bank macros through the SECDED decode and the readout tag lookup into ``err_o`` (33 cells). The one-per-bank reports and that lookup add about 10,500 cells.
+
+We then took the stage 3 result out of the forward select. ``u_int_alu`` now gets the two result words and the value chosen from the other sources as three separate inputs, computes the add, the compare and the logic result for each of them, and picks the result in one AND-OR level whose selects come from registers. The loop is one 64-bit add and that select. The unit run of ``zam_line_buffer`` with this RTL gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Path or figure
+     - Slack (ps)
+     - Cells
+   * - stage 3 result to stage 3 result
+     - 720.9
+     - 29
+   * - write-stage FP flag to stage 3 result
+     - 598.5
+     - 32
+   * - worst path, ``dir.lookup_line_addr`` to ``dir.lookup_slot`` (input to output)
+     - 15.3
+     - 18
+   * - worst path between registers, bank macro to ``err_o``
+     - 372.1
+     - 33
+
+The run has 87,171 cells, 1,297 more than the "after" row above, for the two extra adders and comparators. On the loop path only the last cell (an AO211) is the select. The 28 cells before it are the carry-select add as abc mapped it, which is why the slack did not grow although the forward select, the class select and the lane merge are gone from the loop. The path from the FP word of the write stage now runs through the other-sources select, the add and the final select, and is the worst path into the stage 3 result. It still has 598.5 ps of slack.
+
+The combiner has two adds of its own, and both are pipelined. The fold add in ``u_merge`` starts from the registered forward flag and ends at ``write_value_q`` and ``accumulator_q``, and the split side adds the member's prefix to the registered old value before ``rsp_value_o``. We measured them on a unit run of ``zam_combiner`` (23,284 cells) from the current RTL:
+
+.. code-block:: sh
+
+   syn/synth.sh build/synth-combiner DESIGN_NAME=zam_combiner SYNTH_SLANG_ARGS=--allow-toplevel-iface-ports
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Path
+     - Slack (ps)
+     - Cells
+   * - ``fold_forward_q`` to ``write_value_q``
+     - 1,157.7
+     - 20
+   * - ``fold_forward_q`` to ``accumulator_q``
+     - 1,156.3
+     - 20
+   * - ``write_value_q`` to itself (fold loop)
+     - 1,210.3
+     - 18
+   * - ``read_old_q`` to ``rsp_value_o`` (split prefix add)
+     - 1,201.9
+     - 21
+   * - prefix RAM read to ``rsp_value_o``
+     - 1,097.6
+     - 18
+
+The worst path of that run is an input-to-output path, ``merge.append_req`` to ``merge.merge`` (18 cells), at -1.3 ps. It carries the 30 % input and output delays of the SDC on both ends, so it is to be checked inside ``zam_top``.
 
 Not run
 =======
