@@ -50,7 +50,7 @@ yosys -q -l "$build/elab.yosys" -p "read_slang ${rtl[*]} --top zam_int_alu; \
 record "yosys elab zam_int_alu" $?
 
 # RANDOM TEST
-if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 \
+if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 3 \
   --top-module tb_int_alu --Mdir "$build/obj" "${rtl[@]}" "${chk[@]}" \
   "$root/dv/unit/int_alu/tb_int_alu.sv" >"$build/build.log" 2>&1; then
   for seed in $seeds; do
