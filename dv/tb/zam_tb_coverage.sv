@@ -199,7 +199,7 @@ module zam_tb_coverage
 
   // REQUESTS
   // The decoded fields are kept by entry when the ingress pushes the request,
-  // and the hit is the directory lookup in the cycle the tracker accepts it.
+  // and the hit is the registered directory lookup in the cycle the op links.
   always @(posedge clk) begin
     zam_entry_t entry;
     if (tb_top.u_dut.rst_ni) begin
@@ -209,12 +209,12 @@ module zam_tb_coverage
         func_of[entry]   <= tb_top.u_dut.u_ingress.capture_func_q;
         size_of[entry]   <= tb_top.u_dut.u_ingress.capture_size_q;
       end
-      if (tb_top.u_dut.u_tracker.accept) begin
-        entry = tb_top.u_dut.chain_bus.req.entry;
-        store_of[entry] <= tb_top.u_dut.chain_bus.req.store;
-        request_cov.sample(opcode_of[entry], size_of[entry], tb_top.u_dut.u_tracker.hit);
+      if (tb_top.u_dut.u_tracker.link) begin
+        entry = tb_top.u_dut.u_tracker.second_req_q.entry;
+        store_of[entry] <= tb_top.u_dut.u_tracker.second_req_q.store;
+        request_cov.sample(opcode_of[entry], size_of[entry], tb_top.u_dut.u_tracker.second_hit_q);
         if (opcode_of[entry] inside {ZAM_OP_STORE, ZAM_OP_LOAD}) begin
-          function_cov.sample(func_of[entry], tb_top.u_dut.u_tracker.hit);
+          function_cov.sample(func_of[entry], tb_top.u_dut.u_tracker.second_hit_q);
         end
       end
     end
