@@ -18,3 +18,4 @@ rtl/chk/zam_top_chk.sv
 rtl/chk/zam_barrier_release_chk.sv
 rtl/chk/zam_recall_answer_chk.sv
 rtl/chk/zam_watch_wake_chk.sv
+rtl/chk/zam_tracker_order_chk.sv

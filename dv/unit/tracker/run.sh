@@ -21,6 +21,7 @@ files=(
   "$root/rtl/zam_combiner_split.sv"
   "$root/rtl/zam_combiner.sv"
   "$root/rtl/chk/zam_tracker_chk.sv"
+  "$root/rtl/chk/zam_tracker_order_chk.sv"
   "$root/rtl/chk/zam_combiner_chk.sv"
   "$root/dv/unit/tracker/tb_tracker.sv"
 )
