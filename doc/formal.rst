@@ -2,9 +2,11 @@
 Formal proofs
 =============
 
-We prove the ordering and once-only rules of three units with SymbiYosys: the barrier engine, the recall engine and the watch table. Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are proved at full size (256 barriers, 4 recall entries, 128 watch entries and 128 slots).
+We prove the ordering and once-only rules of three units with SymbiYosys: the barrier engine, the recall engine and the watch table. A fourth harness covers the chains and issue arbiter of the tracker, but its proof does not finish yet (see Results). Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are proved at full size (256 barriers, 4 recall entries, 128 watch entries, 64 tracker entries and 128 slots).
 
 Instead of shrinking the unit, each harness follows one item that the solver picks: one barrier, one line address or one watch entry. The item is held in a register with no reset that keeps its first value, which makes it an arbitrary constant. A proof for the chosen item holds for every item.
+
+The tracker proof follows every group instead. A chain is a linked list through the entry numbers, so an invariant about two tracked entries would have to cover every entry that can sit between them. The harness therefore keeps its own record of every group head: whether the entry is in use, its owner slot and its rank, which is the number of groups linked ahead of it in that slot. It also counts the groups owed by each slot. The record takes about 1,900 flops and is written without reference to the chain registers.
 
 The register-file macros are replaced by models for the proofs:
 
@@ -34,8 +36,11 @@ Each property is an immediate assertion over the harness state and the ports in 
    * - ``watch_wake``
      - ``zam_watch_table``
      - A wake from the tracked entry leaves only when the entry is armed, was marked by a write, recall or eviction of its slot after the arm, and had its WAIT response taken. It leaves once, with the requester ID, transaction ID and line address of the arm and the reason of the first mark.
+   * - ``tracker_order``
+     - ``zam_tracker_chain`` with ``zam_tracker_issue``
+     - An issue takes a group that is in use, belongs to the issued slot and has rank zero, so the groups of a slot issue in the order they were linked and each one issues once. A slot has a chain exactly while it owes groups, and its chain is a single group exactly while it owes one, so no group is lost.
 
-The completion of a barrier is taken from the update stage of the engine (``complete`` and ``update_req_q``), because no port shows it in the cycle it happens. The watch proof identifies the entry of an arm by the RAM write and the entry of a wake by the index in the output queue head. Everything else is matched at the ports.
+The completion of a barrier is taken from the update stage of the engine (``complete`` and ``update_req_q``), because no port shows it in the cycle it happens. The watch proof identifies the entry of an arm by the RAM write and the entry of a wake by the index in the output queue head. The tracker proof takes pushes and issues at the ports of the chain unit, which the tracker connects to its append stage (A2) and its issue arbiter. Everything else is matched at the ports.
 
 Environment
 -----------
@@ -46,13 +51,14 @@ The harnesses constrain the inputs only where the unit relies on a rule of its n
 - The tracked barrier is never cleared. A clear drops its owed releases by design, and the bound checker covers clears in simulation.
 - The home node recalls a line again only after the previous recall of that line has been answered.
 - The entry of an armed WAIT is not armed again before its response is taken.
+- A push into a chain takes an entry that heads no group, because ingress hands out free entries only and an entry is freed after its response. A push and a join do not happen in the same cycle.
 
-The directory state, tags, in-flight flags, bank ready and data signals, write-back acknowledges and all ready inputs are free in every cycle.
+The directory state, tags, slot states, recall blocks, bubble and refill-read requests, held fill lanes, retires, join fields, in-flight flags, bank ready and data signals, write-back acknowledges and all ready inputs are free in every cycle.
 
 Induction helpers
 -----------------
 
-The proofs use k-induction, which needs the checked properties to be inductive. Each harness therefore also asserts a few invariants that tie its own bookkeeping to the unit state (the pending release flops of the barrier, the entry states and answer register of the recall engine, the entry flops, RAM row, read stage and output queue of the watch table). These helpers are proved along with the properties. They refer to internal names, so a change to those registers needs the helpers updated, while the properties themselves stay at the ports.
+The proofs use k-induction, which needs the checked properties to be inductive. Each harness therefore also asserts a few invariants that tie its own bookkeeping to the unit state (the pending release flops of the barrier, the entry states and answer register of the recall engine, the entry flops, RAM row, read stage and output queue of the watch table, the head, tail and next pointers and the ready flops of the tracker). These helpers are proved along with the properties. They refer to internal names, so a change to those registers needs the helpers updated, while the properties themselves stay at the ports.
 
 Results
 =======
@@ -83,8 +89,15 @@ Results
      - PASS
      - k-induction, k = 3, unbounded
      - 98
+   * - ``tracker_order``
+     - smtbmc yices
+     - undecided
+     - k-induction, k = 1, base case passed
+     - over 900
 
 The whole run took 112 seconds of wall time on a shared, heavily loaded machine. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
+
+The tracker proof is not complete, so ``make formal`` fails on it with a time-out. Its base case passes, but the induction step was still running after 18 minutes with yices when we stopped it. An earlier version of the helpers ran for 7 minutes with bitwuzla without a result, and ``abc pdr`` had proved none of the outputs after 13 minutes. In the ``abc bmc3`` encoding the harness takes about 330,000 SAT variables per step, and about 25,000 without the helpers. Most of the difference is in the helpers that look the record up through the 128 head and tail pointers, so they need to be cut down before the proof fits the time limit.
 
 Fault checks
 ------------
@@ -107,11 +120,14 @@ Each proof was run once on a copy of its unit with one planted fault, to show th
    * - ``watch_wake``
      - ``drain_request`` drops the ``accepted_q`` term, so a wake can leave before the WAIT response
      - ``h_queued`` fails at step 4 (``abc bmc3``, depth 10). With that helper removed from the copy, ``a_wake_owed`` fails at step 5.
+   * - ``tracker_order``
+     - ``zam_tracker_chain`` keeps the old head when a slot pops and pushes in the same cycle, so the issued group issues again
+     - Not shown by the proof yet. Bounded runs of the copy, with the helpers removed, did not get past step 3 (``smtbmc yices`` and ``abc bmc3``). The concurrent checker catches the fault in the tracker unit tests, where 14 of 17 tests fail on ``a_issue_head`` or ``a_chain_single``.
 
 Concurrent checkers
 ===================
 
-Each property also has a concurrent SVA version in a checker bound to its unit. The checkers follow every item at once instead of one tracked item, and they allow barrier clears. They are listed in ``rtl/zam_chk.f``, so they run in every top-level test, and in the unit tests of the barrier engine, the recall engine and the watch table, all built by Verilator with ``--assert``.
+Each property also has a concurrent SVA version in a checker bound to its unit. The checkers follow every item at once instead of one tracked item, and they allow barrier clears. They are listed in ``rtl/zam_chk.f``, so they run in every top-level test, and in the unit tests of the barrier engine, the recall engine, the watch table and the tracker, all built by Verilator with ``--assert``.
 
 .. list-table::
    :header-rows: 1
@@ -125,10 +141,14 @@ Each property also has a concurrent SVA version in a checker bound to its unit. 
      - ``a_recall_room``, ``a_answer_owed``, ``a_open_held``
    * - ``rtl/chk/zam_watch_wake_chk.sv``
      - ``a_arm_free``, ``a_wake_owed``, ``a_wake_fields``
+   * - ``rtl/chk/zam_tracker_order_chk.sv``
+     - ``a_push_free``, ``a_issue_head``, ``a_chain_owed``, ``a_chain_single``. The checker keeps the same group record as the proof harness and is bound to ``zam_tracker_chain``.
 
 Open items
 ==========
 
 - At most one release, answer or wake is proved, together with the invariants that keep the owed item alive. That the item is eventually delivered is a liveness property and is not proved. The latency tests of the barrier engine and the recall engine cover it in simulation.
-- The tracker proofs (per-line issue in arrival order, and each accepted op issued exactly once from append to pass retire) are not written.
+- The tracker proof does not finish within the time limit, and no bounded run has yet shown it failing on a planted fault. Until both are done it is a failing entry of ``make formal``.
+- The tracker proof starts at the push into a chain and ends at the issue. The append stage (A1 and A2, where each accepted op becomes one link), the member lists of merged groups and the pass stage up to the retire are outside it. The tracker checker covers them in simulation (``a_append_on_link``, ``a_append_free_entry``, ``a_pass_members_live``).
+- Issue order is stated per slot. It gives the order per line only while every op of the line links into the slot that holds the line. That rests on the directory lookup of the append stage and is checked in simulation only (``a_link_hit_slot``, ``a_one_line_one_slot``).
 - The fill engine proof (no ReadUnique on ``lrq`` for a line the unit holds or that sits in the pending write-back table) is not written. The held part depends on the directory in the line buffer, so it needs a harness that models the directory, or one that contains both units.

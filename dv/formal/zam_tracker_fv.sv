@@ -6,14 +6,14 @@ module zam_tracker_fv
     input logic rst_ni,
 
     // APPEND STAGE
-    input logic                    push_valid,
-    input zam_slot_t               link_slot,
-    input zam_entry_t              push_entry,
-    input logic                    push_fp,
-    input logic                    join_valid,
-    input zam_entry_t              join_group,
-    input zam_entry_t              join_entry,
-    input logic [ZAM_MEMBER_W-1:0] join_index,
+    input logic                          push_valid,
+    input zam_slot_t                     link_slot,
+    input zam_entry_t                    push_entry,
+    input logic                          push_fp,
+    input logic                          join_valid,
+    input zam_entry_t                    join_group,
+    input zam_entry_t                    join_entry,
+    input logic       [ZAM_MEMBER_W-1:0] join_index,
 
     // SLOT CONDITIONS
     input zam_slot_state_e [     ZAM_SLOTS-1:0] slot_state,
@@ -106,7 +106,7 @@ module zam_tracker_fv
   zam_slot_t [ZAM_ENTRIES-1:0]              owner_q;
   logic      [ZAM_ENTRIES-1:0][COUNT_W-1:0] rank_q;
   logic      [  ZAM_SLOTS-1:0][COUNT_W-1:0] count_q;  // groups linked and not issued
-  logic      [COUNT_W-1:0]                  push_rank;
+  logic      [    COUNT_W-1:0]              push_rank;
 
   assign push_rank = count_q[link_slot] - COUNT_W'(issue_valid && (issue_slot == link_slot));
 
@@ -182,11 +182,11 @@ module zam_tracker_fv
   // record, no two groups of a slot share a rank or the last flag, and the
   // group counts add up to the entries in use. Only a slot with a chain can
   // be ready to issue.
-  logic [ZAM_SLOTS-1:0]   slot_good;
+  logic [  ZAM_SLOTS-1:0] slot_good;
   logic [ZAM_ENTRIES-1:0] entry_good;
   logic [ZAM_ENTRIES-1:0] entry_apart;
-  logic [     31:0]       used_total;
-  logic [     31:0]       count_total;
+  logic [           31:0] used_total;
+  logic [           31:0] count_total;
 
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot_good
     zam_entry_t head;

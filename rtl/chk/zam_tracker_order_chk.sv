@@ -5,14 +5,14 @@ module zam_tracker_order_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                 push_valid,
-    input zam_slot_t            push_slot,
-    input zam_entry_t           push_entry,
-    input logic                 pop_valid,
-    input zam_slot_t            look_slot,
-    input zam_entry_t           look_group,
-    input logic [ZAM_SLOTS-1:0] chain_valid,
-    input logic [ZAM_SLOTS-1:0] chain_single
+    input logic                       push_valid,
+    input zam_slot_t                  push_slot,
+    input zam_entry_t                 push_entry,
+    input logic                       pop_valid,
+    input zam_slot_t                  look_slot,
+    input zam_entry_t                 look_group,
+    input logic       [ZAM_SLOTS-1:0] chain_valid,
+    input logic       [ZAM_SLOTS-1:0] chain_single
 );
 
   // GROUP RECORD
@@ -25,7 +25,7 @@ module zam_tracker_order_chk
   logic      [  ZAM_SLOTS-1:0][COUNT_W-1:0] count_q;
   logic      [  ZAM_SLOTS-1:0]              owes;
   logic      [  ZAM_SLOTS-1:0]              owes_one;
-  logic      [COUNT_W-1:0]                  push_rank;
+  logic      [    COUNT_W-1:0]              push_rank;
 
   assign push_rank = count_q[push_slot] - COUNT_W'(pop_valid && (look_slot == push_slot));
 
