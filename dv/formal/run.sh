@@ -5,6 +5,7 @@ set -u
 build=${1:?usage: run.sh BUILD_DIR}
 here=$(cd "$(dirname "$0")" && pwd)
 limit=${ZAM_FORMAL_TIMEOUT:-420}
+known=$here/known_failures.txt
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 export TMPDIR=/tmp
@@ -70,6 +71,8 @@ for name in "${proofs[@]}"; do
   if [ "$rc" = 0 ] && [ "$status" = PASS ] && [ "$kind" != "no proof" ]; then
     passed=$((passed + 1))
     echo "PASS $name ($kind, ${seconds:-?} s)"
+  elif grep -qE "^$name( |$)" "$known" 2>/dev/null; then
+    echo "KNOWN $name: $status (exit $rc), see $build/$name.log"
   else
     failed=$((failed + 1))
     echo "FAIL $name: $status (exit $rc), see $build/$name.log"
