@@ -507,7 +507,7 @@ A line read out for write-back, after an eviction or for a recall, is checked li
 * a single-bit error is corrected in the written-back data and counted in ``CNT_ECC_SINGLE``;
 * a double-bit error marks that beat poisoned in the write-back, and it is logged, counted and raises ``IRQ_STATUS.ECC_DOUBLE``, as for an operation.
 
-The logged line address is that of the recalled line for a recall readout. For a victim readout it is zero, because the slot already belongs to the new line when the victim is read out.
+The logged line address is the address of the line that was read, for an operation, a victim readout and a recall readout alike.
 
 Data of a poisoned beat is written back as it was stored.
 

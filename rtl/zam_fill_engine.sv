@@ -115,6 +115,7 @@ module zam_fill_engine
   logic           [ZAM_WB_ENTRIES-1:0]                                   table_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   zam_line_addr_t [ZAM_WB_ENTRIES-1:0]                                   table_line_addr;
+  logic           [     ZAM_WORDS-1:0][ZAM_WB_TAG_W-1:0]                 read_tag;
 
   // FILL SIDE
   logic           [ZAM_FILL_LANES-1:0]                                   lrd_valid;
@@ -323,6 +324,7 @@ module zam_fill_engine
       .readout_poison_i    (readout_poison),
       .read_valid_o        (bank.read_valid),
       .read_slot_o         (bank.read_slot),
+      .read_tag_o          (read_tag),
       .read_ready_i        (bank.read_ready),
       .data_i              (bank.data),
       .data_poison_i       (bank.data_poison),
@@ -346,6 +348,11 @@ module zam_fill_engine
       .release_index_i     (release_index),
       .read_expected_o     (read_expected)
   );
+
+  // The table keeps the victim's address until the write-back is acknowledged.
+  for (genvar word = 0; word < ZAM_WORDS; word++) begin : g_read_line
+    assign bank.read_line_addr[word] = table_line_addr[read_tag[word]];
+  end
 
   // WRITE LANES
   zam_fill_wb_lanes #(

@@ -17,16 +17,17 @@ module zam_fill_wb_stage
     input  logic      [   ZAM_BEATS-1:0] readout_poison_i,
 
     // BANK READS
-    output logic      [ZAM_WORDS-1:0]                 read_valid_o,
-    output zam_slot_t [ZAM_WORDS-1:0]                 read_slot_o,
-    input  logic      [ZAM_WORDS-1:0]                 read_ready_i,
-    input  logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] data_i,
-    input  logic      [ZAM_WORDS-1:0]                 data_poison_i,
+    output logic      [ZAM_WORDS-1:0]                   read_valid_o,
+    output zam_slot_t [ZAM_WORDS-1:0]                   read_slot_o,
+    output logic      [ZAM_WORDS-1:0][ZAM_WB_TAG_W-1:0] read_tag_o,
+    input  logic      [ZAM_WORDS-1:0]                   read_ready_i,
+    input  logic      [ZAM_WORDS-1:0][  ZAM_WORD_W-1:0] data_i,
+    input  logic      [ZAM_WORDS-1:0]                   data_poison_i,
 
     // RECALL OF A STAGED SLOT
     input  logic      [ZAM_RECALLS-1:0] force_valid_i,
     input  zam_slot_t [ZAM_RECALLS-1:0] force_slot_i,
-    output logic      forced_wait_o,
+    output logic                        forced_wait_o,
 
     // READOUT DONE
     output logic      readout_done_valid_o,
@@ -121,7 +122,7 @@ module zam_fill_wb_stage
   // The forced slot's victim is read ahead of older readouts.
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_bank
     for (genvar index = 0; index < BUFFERS; index++) begin : g_request
-      assign bank_request[bank][index] = valid_q[index] & read_waiting_q[index][bank];
+      assign bank_request[bank][index]   = valid_q[index] & read_waiting_q[index][bank];
       assign forced_request[bank][index] = bank_request[bank][index] & forced[index];
     end
 
@@ -129,6 +130,7 @@ module zam_fill_wb_stage
 
     assign read_valid_o[bank] = rst_ni & (|bank_request[bank]);
     assign read_slot_o[bank] = slot_q[bank_index[bank]];
+    assign read_tag_o[bank] = tag_q[bank_index[bank]];
     assign bank_read[bank] = read_valid_o[bank] & read_ready_i[bank];
   end
 

@@ -20,27 +20,29 @@ module zam_lb_bank_sched
     input logic      [     ZAM_ECC_W-1:0]                 pass_wr_flip_i,
 
     // FILL ENGINE PORT
-    input  logic      [ZAM_WORDS-1:0]                 fill_valid_i,
-    input  zam_slot_t [ZAM_WORDS-1:0]                 fill_slot_i,
-    input  logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] fill_data_i,
-    output logic      [ZAM_WORDS-1:0]                 fill_ready_o,
-    input  logic      [ZAM_WORDS-1:0]                 read_valid_i,
-    input  zam_slot_t [ZAM_WORDS-1:0]                 read_slot_i,
-    output logic      [ZAM_WORDS-1:0]                 read_ready_o,
-    output logic      [ZAM_WORDS-1:0]                 data_valid_o,
-    output zam_slot_t [ZAM_WORDS-1:0]                 data_slot_o,
-    output logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] data_o,
-    output logic      [ZAM_WORDS-1:0]                 data_poison_o,
+    input  logic           [ZAM_WORDS-1:0]                 fill_valid_i,
+    input  zam_slot_t      [ZAM_WORDS-1:0]                 fill_slot_i,
+    input  logic           [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] fill_data_i,
+    output logic           [ZAM_WORDS-1:0]                 fill_ready_o,
+    input  logic           [ZAM_WORDS-1:0]                 read_valid_i,
+    input  zam_slot_t      [ZAM_WORDS-1:0]                 read_slot_i,
+    input  zam_line_addr_t [ZAM_WORDS-1:0]                 read_line_addr_i,
+    output logic           [ZAM_WORDS-1:0]                 read_ready_o,
+    output logic           [ZAM_WORDS-1:0]                 data_valid_o,
+    output zam_slot_t      [ZAM_WORDS-1:0]                 data_slot_o,
+    output logic           [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] data_o,
+    output logic           [ZAM_WORDS-1:0]                 data_poison_o,
 
     // RECALL ENGINE PORT
-    output logic      [ZAM_WORDS-1:0]                 recall_fill_ready_o,
-    input  logic      [ZAM_WORDS-1:0]                 recall_read_valid_i,
-    input  zam_slot_t [ZAM_WORDS-1:0]                 recall_read_slot_i,
-    output logic      [ZAM_WORDS-1:0]                 recall_read_ready_o,
-    output logic      [ZAM_WORDS-1:0]                 recall_data_valid_o,
-    output zam_slot_t [ZAM_WORDS-1:0]                 recall_data_slot_o,
-    output logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] recall_data_o,
-    output logic      [ZAM_WORDS-1:0]                 recall_data_poison_o,
+    output logic           [ZAM_WORDS-1:0]                 recall_fill_ready_o,
+    input  logic           [ZAM_WORDS-1:0]                 recall_read_valid_i,
+    input  zam_slot_t      [ZAM_WORDS-1:0]                 recall_read_slot_i,
+    input  zam_line_addr_t [ZAM_WORDS-1:0]                 recall_read_line_addr_i,
+    output logic           [ZAM_WORDS-1:0]                 recall_read_ready_o,
+    output logic           [ZAM_WORDS-1:0]                 recall_data_valid_o,
+    output zam_slot_t      [ZAM_WORDS-1:0]                 recall_data_slot_o,
+    output logic           [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] recall_data_o,
+    output logic           [ZAM_WORDS-1:0]                 recall_data_poison_o,
 
     // DIRECTORY AND WAKES
     input logic [ZAM_SLOTS-1:0] readout_wait_i,
@@ -62,9 +64,9 @@ module zam_lb_bank_sched
     output logic      [ZAM_WORDS-1:0][ ZAM_ECC_W-1:0] wr_flip_o,
 
     // ECC ERRORS OF READOUT WORDS, IN THE CYCLE AFTER THE READ
-    output logic      [ZAM_WORDS-1:0] readout_single_o,
-    output logic      [ZAM_WORDS-1:0] readout_double_o,
-    output zam_slot_t [ZAM_WORDS-1:0] readout_slot_o,
+    output logic           [ZAM_WORDS-1:0] readout_single_o,
+    output logic           [ZAM_WORDS-1:0] readout_double_o,
+    output zam_line_addr_t [ZAM_WORDS-1:0] readout_line_addr_o,
 
     // ISSUE BUBBLE
     output logic bubble_o
@@ -110,6 +112,15 @@ module zam_lb_bank_sched
     end
   end
 
+  // Readouts bring the line address along, because a victim slot already
+  // holds the new line's tag when its old data is read.
+  zam_line_addr_t [ZAM_WORDS-1:0] rd_line_addr;
+
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_read_line
+    assign rd_line_addr[bank] = recall_rd[bank] ? recall_read_line_addr_i[bank]
+        : read_line_addr_i[bank];
+  end
+
   // WRITE PORT ARBITRATION
   // Fill words for a slot wait until the victim readout of that slot is done.
   logic [ZAM_WORDS-1:0] fill_allowed;
@@ -133,9 +144,10 @@ module zam_lb_bank_sched
   assign recall_fill_ready_o = '0;
 
   // READOUT RETURN
-  logic      [ZAM_WORDS-1:0] engine_rd_q;
-  logic      [ZAM_WORDS-1:0] recall_rd_q;
-  zam_slot_t [ZAM_WORDS-1:0] rd_slot_q;
+  logic           [ZAM_WORDS-1:0] engine_rd_q;
+  logic           [ZAM_WORDS-1:0] recall_rd_q;
+  zam_slot_t      [ZAM_WORDS-1:0] rd_slot_q;
+  zam_line_addr_t [ZAM_WORDS-1:0] rd_line_addr_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -153,6 +165,7 @@ module zam_lb_bank_sched
 
   always_ff @(posedge clk_i) begin
     rd_slot_q <= rd_slot_o;
+    rd_line_addr_q <= rd_line_addr;
     for (int bank = 0; bank < ZAM_WORDS; bank++) begin
       if (engine_rd_q[bank]) begin
         data_slot_o[bank] <= rd_slot_q[bank];
@@ -170,7 +183,7 @@ module zam_lb_bank_sched
   // READOUT ERRORS
   assign readout_single_o = (engine_rd_q | recall_rd_q) & rd_single_i;
   assign readout_double_o = (engine_rd_q | recall_rd_q) & rd_double_i;
-  assign readout_slot_o   = rd_slot_q;
+  assign readout_line_addr_o = rd_line_addr_q;
 
   // STARVATION
   logic [ZAM_WORDS-1:0][WAIT_W-1:0] fill_wait_q;

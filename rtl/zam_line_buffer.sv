@@ -153,65 +153,67 @@ module zam_line_buffer
   );
 
   // BANK PORTS
-  logic      [ZAM_WORDS-1:0]                 rd_en;
-  zam_slot_t [ZAM_WORDS-1:0]                 rd_slot;
-  logic      [ZAM_WORDS-1:0]                 wr_en;
-  zam_slot_t [ZAM_WORDS-1:0]                 bank_wr_slot;
-  logic      [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] bank_wr_data;
-  logic      [ZAM_WORDS-1:0][ ZAM_ECC_W-1:0] bank_wr_flip;
-  logic      [ZAM_WORDS-1:0]                 readout_single;
-  logic      [ZAM_WORDS-1:0]                 readout_double;
-  zam_slot_t [ZAM_WORDS-1:0]                 readout_slot;
+  logic           [ZAM_WORDS-1:0]                 rd_en;
+  zam_slot_t      [ZAM_WORDS-1:0]                 rd_slot;
+  logic           [ZAM_WORDS-1:0]                 wr_en;
+  zam_slot_t      [ZAM_WORDS-1:0]                 bank_wr_slot;
+  logic           [ZAM_WORDS-1:0][ZAM_WORD_W-1:0] bank_wr_data;
+  logic           [ZAM_WORDS-1:0][ ZAM_ECC_W-1:0] bank_wr_flip;
+  logic           [ZAM_WORDS-1:0]                 readout_single;
+  logic           [ZAM_WORDS-1:0]                 readout_double;
+  zam_line_addr_t [ZAM_WORDS-1:0]                 readout_line_addr;
 
   zam_lb_bank_sched u_bank_sched (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .pass_rd_valid_i     (pass.valid),
-      .pass_rd_slot_i      (pass.pass.slot),
-      .pass_rd_word_i      (pass.pass.word),
-      .pass_rd_pair_i      (pass.pass.size == ZAM_SIZE_16),
-      .pass_wr_valid_i     (wr_valid),
-      .pass_wr_slot_i      (wr_slot),
-      .pass_wr_word_i      (wr_word),
-      .pass_wr_pair_i      (wr_pair),
-      .pass_wr_data_i      (wr_data),
-      .pass_wr_flip_i      (wr_flip),
-      .fill_valid_i        (bank.fill_valid),
-      .fill_slot_i         (bank.fill_slot),
-      .fill_data_i         (bank.fill_data),
-      .fill_ready_o        (bank.fill_ready),
-      .read_valid_i        (bank.read_valid),
-      .read_slot_i         (bank.read_slot),
-      .read_ready_o        (bank.read_ready),
-      .data_valid_o        (bank.data_valid),
-      .data_slot_o         (bank.data_slot),
-      .data_o              (bank.data),
-      .data_poison_o       (bank.data_poison),
-      .recall_fill_ready_o (recall_bank.fill_ready),
-      .recall_read_valid_i (recall_bank.read_valid),
-      .recall_read_slot_i  (recall_bank.read_slot),
-      .recall_read_ready_o (recall_bank.read_ready),
-      .recall_data_valid_o (recall_bank.data_valid),
-      .recall_data_slot_o  (recall_bank.data_slot),
-      .recall_data_o       (recall_bank.data),
-      .recall_data_poison_o(recall_bank.data_poison),
-      .readout_wait_i      (readout_wait),
-      .forced_read_wait_i  (bank.forced_read_wait),
-      .forced_fill_wait_i  (bank.forced_fill_wait),
-      .wake_starve_i       (wake_starve),
-      .rd_en_o             (rd_en),
-      .rd_slot_o           (rd_slot),
-      .rd_data_i           (rd_data),
-      .rd_single_i         (rd_single),
-      .rd_double_i         (rd_double),
-      .wr_en_o             (wr_en),
-      .wr_slot_o           (bank_wr_slot),
-      .wr_data_o           (bank_wr_data),
-      .wr_flip_o           (bank_wr_flip),
-      .readout_single_o    (readout_single),
-      .readout_double_o    (readout_double),
-      .readout_slot_o      (readout_slot),
-      .bubble_o            (pass.bubble)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .pass_rd_valid_i        (pass.valid),
+      .pass_rd_slot_i         (pass.pass.slot),
+      .pass_rd_word_i         (pass.pass.word),
+      .pass_rd_pair_i         (pass.pass.size == ZAM_SIZE_16),
+      .pass_wr_valid_i        (wr_valid),
+      .pass_wr_slot_i         (wr_slot),
+      .pass_wr_word_i         (wr_word),
+      .pass_wr_pair_i         (wr_pair),
+      .pass_wr_data_i         (wr_data),
+      .pass_wr_flip_i         (wr_flip),
+      .fill_valid_i           (bank.fill_valid),
+      .fill_slot_i            (bank.fill_slot),
+      .fill_data_i            (bank.fill_data),
+      .fill_ready_o           (bank.fill_ready),
+      .read_valid_i           (bank.read_valid),
+      .read_slot_i            (bank.read_slot),
+      .read_line_addr_i       (bank.read_line_addr),
+      .read_ready_o           (bank.read_ready),
+      .data_valid_o           (bank.data_valid),
+      .data_slot_o            (bank.data_slot),
+      .data_o                 (bank.data),
+      .data_poison_o          (bank.data_poison),
+      .recall_fill_ready_o    (recall_bank.fill_ready),
+      .recall_read_valid_i    (recall_bank.read_valid),
+      .recall_read_slot_i     (recall_bank.read_slot),
+      .recall_read_line_addr_i(recall_bank.read_line_addr),
+      .recall_read_ready_o    (recall_bank.read_ready),
+      .recall_data_valid_o    (recall_bank.data_valid),
+      .recall_data_slot_o     (recall_bank.data_slot),
+      .recall_data_o          (recall_bank.data),
+      .recall_data_poison_o   (recall_bank.data_poison),
+      .readout_wait_i         (readout_wait),
+      .forced_read_wait_i     (bank.forced_read_wait),
+      .forced_fill_wait_i     (bank.forced_fill_wait),
+      .wake_starve_i          (wake_starve),
+      .rd_en_o                (rd_en),
+      .rd_slot_o              (rd_slot),
+      .rd_data_i              (rd_data),
+      .rd_single_i            (rd_single),
+      .rd_double_i            (rd_double),
+      .wr_en_o                (wr_en),
+      .wr_slot_o              (bank_wr_slot),
+      .wr_data_o              (bank_wr_data),
+      .wr_flip_o              (bank_wr_flip),
+      .readout_single_o       (readout_single),
+      .readout_double_o       (readout_double),
+      .readout_line_addr_o    (readout_line_addr),
+      .bubble_o               (pass.bubble)
   );
 
   zam_lb_bank_array u_bank_array (
@@ -231,35 +233,11 @@ module zam_line_buffer
   // ERROR REPORTS
   // A bank is read at most once per cycle, by a pass or by a readout, so
   // every bank has its own report and no error of a cycle is lost.
-  logic           [     ZAM_WORDS-1:0] report;
-  logic           [     ZAM_WORDS-1:0] report_double;
-  logic           [     ZAM_WORDS-1:0] readout_pick;
-  logic           [ZAM_WORD_IDX_W-1:0] readout_bank;
-  zam_slot_t                           readout_line_slot;
-  zam_line_addr_t                      readout_line;
+  logic [ZAM_WORDS-1:0] report;
+  logic [ZAM_WORDS-1:0] report_double;
 
   assign report = pass_single | pass_double | readout_single | readout_double;
   assign report_double = pass_double | readout_double;
-
-  // Readout reports share one tag lookup, made for the lowest bank with a
-  // double-bit error, because that is the report the log can take. A victim
-  // readout runs after its slot got the new tag, so it reports address zero.
-  assign readout_pick = (readout_double != '0) ? readout_double : readout_single;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Without a readout error the line address is not used.
-  zam_find_first #(
-      .N(ZAM_WORDS)
-  ) u_readout_pick (
-      .in_i   (readout_pick),
-      .index_o(readout_bank),
-      .found_o()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign readout_line_slot = readout_slot[readout_bank];
-  assign readout_line = readout_wait[readout_line_slot] ? '0
-      : {tag[readout_line_slot], readout_line_slot[ZAM_SLOT_W-1:ZAM_WAY_W]};
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -274,7 +252,13 @@ module zam_line_buffer
       if (report[word]) begin
         err_o[word] <= '{
             kind: report_double[word] ? ZAM_ERR_ECC_DOUBLE : ZAM_ERR_ECC_SINGLE,
-            line_addr: (pass_single[word] | pass_double[word]) ? pass_line : readout_line,
+            line_addr:
+            (
+            pass_single[word] | pass_double[word]
+            ) ?
+            pass_line
+            :
+            readout_line_addr[word],
             word: ZAM_WORD_IDX_W'(word),
             syndrome: rd_syndrome[word]
         };

@@ -279,7 +279,8 @@ module zam_recall_engine
 
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_read
     assign recall_bank.read_valid[bank] = owner_valid && !requested_q[owner][bank];
-    assign recall_bank.read_slot[bank]  = slot_q[owner];
+    assign recall_bank.read_slot[bank] = slot_q[owner];
+    assign recall_bank.read_line_addr[bank] = addr_q[owner];
   end
 
   assign read_accept = recall_bank.read_valid & recall_bank.read_ready;
@@ -298,8 +299,8 @@ module zam_recall_engine
   end
 
   assign recall_bank.fill_valid = '0;
-  assign recall_bank.fill_slot  = '0;
-  assign recall_bank.fill_data  = '0;
+  assign recall_bank.fill_slot = '0;
+  assign recall_bank.fill_data = '0;
   assign recall_bank.forced_read_wait = 1'b0;
   assign recall_bank.forced_fill_wait = 1'b0;
 

@@ -53,20 +53,21 @@ module zam_fill_engine_chk
     input logic                                                 candidate_recalled,
 
     // BANKS
-    input logic      [ZAM_WORDS-1:0] fill_valid,
-    input zam_slot_t [ZAM_WORDS-1:0] fill_slot,
-    input logic      [ZAM_WORDS-1:0] fill_ready,
-    input logic      [ZAM_WORDS-1:0] read_valid,
-    input zam_slot_t [ZAM_WORDS-1:0] read_slot,
-    input logic      [ZAM_WORDS-1:0] read_ready,
-    input logic      [ZAM_WORDS-1:0] data_valid,
-    input zam_slot_t [ZAM_WORDS-1:0] data_slot,
-    input logic      [ZAM_WORDS-1:0] read_expected,
-    input logic      [ZAM_SLOTS-1:0] readout_pending,
-    input logic                      forced_read_wait,
-    input logic                      forced_fill_wait,
-    input logic      [ZAM_RECALLS-1:0] force_valid,
-    input zam_slot_t [ZAM_RECALLS-1:0] force_slot,
+    input logic           [  ZAM_WORDS-1:0] fill_valid,
+    input zam_slot_t      [  ZAM_WORDS-1:0] fill_slot,
+    input logic           [  ZAM_WORDS-1:0] fill_ready,
+    input logic           [  ZAM_WORDS-1:0] read_valid,
+    input zam_slot_t      [  ZAM_WORDS-1:0] read_slot,
+    input zam_line_addr_t [  ZAM_WORDS-1:0] read_line_addr,
+    input logic           [  ZAM_WORDS-1:0] read_ready,
+    input logic           [  ZAM_WORDS-1:0] data_valid,
+    input zam_slot_t      [  ZAM_WORDS-1:0] data_slot,
+    input logic           [  ZAM_WORDS-1:0] read_expected,
+    input logic           [  ZAM_SLOTS-1:0] readout_pending,
+    input logic                             forced_read_wait,
+    input logic                             forced_fill_wait,
+    input logic           [ZAM_RECALLS-1:0] force_valid,
+    input zam_slot_t      [ZAM_RECALLS-1:0] force_slot,
 
     // RESIDENCY
     input logic                                          filling_valid,
@@ -243,8 +244,9 @@ module zam_fill_engine_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !grant_recalled);
 
   a_no_second_alloc_of_way :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit |=> !(commit && slot == $past(slot)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |=> !(commit && slot == $past(
+      slot
+  )));
 
   a_commit_is_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit == (req_valid && grant));
@@ -442,8 +444,21 @@ module zam_fill_engine_chk
       lrd_last[0] ? lrd_tag[0] : lrd_tag[1]
   ));
 
+  // VICTIM LINE OF EACH SLOT
+  zam_line_addr_t [ZAM_SLOTS-1:0] victim_line_q;
+
+  always_ff @(posedge clk_i) begin
+    if (commit && victim_valid) begin
+      victim_line_q[slot] <= victim_line_addr;
+    end
+  end
+
   // BANKS
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_bank
+    a_readout_line_addr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_valid[bank] |-> read_line_addr[bank] == victim_line_q[read_slot[bank]]);
+
     a_fill_after_readout :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fill_valid[bank] && fill_ready[bank] |-> !readout_pending[fill_slot[bank]]
@@ -479,10 +494,13 @@ module zam_fill_engine_chk
   // An offered word of a forced slot is not replaced before it is written.
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_bank
     a_forced_offer_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        fill_valid[bank] && is_forced(fill_slot[bank]) && !fill_ready[bank]
-        ##1 is_forced($past(fill_slot[bank]))
-        |-> fill_valid[bank] && fill_slot[bank] == $past(fill_slot[bank]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid[bank] && is_forced(
+        fill_slot[bank]
+    ) && !fill_ready[bank] ##1 is_forced(
+        $past(fill_slot[bank])
+    ) |-> fill_valid[bank] && fill_slot[bank] == $past(
+        fill_slot[bank]
+    ));
   end
 
   // RESIDENCY
@@ -579,6 +597,7 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .fill_ready           (bank.fill_ready),
     .read_valid           (bank.read_valid),
     .read_slot            (bank.read_slot),
+    .read_line_addr       (bank.read_line_addr),
     .read_ready           (bank.read_ready),
     .data_valid           (bank.data_valid),
     .data_slot            (bank.data_slot),

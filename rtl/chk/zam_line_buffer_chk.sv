@@ -21,6 +21,7 @@ module zam_line_buffer_chk
 
     // DIRECTORY
     input zam_slot_state_e [     ZAM_SLOTS-1:0] state_i,
+    input zam_tag_t        [     ZAM_SLOTS-1:0] tag_i,
     input logic                                 alloc_valid_i,
     input zam_slot_t                            alloc_slot_i,
     input zam_line_addr_t                       alloc_line_addr_i,
@@ -33,18 +34,19 @@ module zam_line_buffer_chk
     input zam_slot_t       [ZAM_FILL_LANES-1:0] held_slot_i,
 
     // BANK PORTS
-    input logic      [ZAM_WORDS-1:0] fill_valid_i,
-    input zam_slot_t [ZAM_WORDS-1:0] fill_slot_i,
-    input logic      [ZAM_WORDS-1:0] fill_ready_i,
-    input logic      [ZAM_WORDS-1:0] read_valid_i,
-    input zam_slot_t [ZAM_WORDS-1:0] read_slot_i,
-    input logic      [ZAM_WORDS-1:0] read_ready_i,
-    input logic      [ZAM_WORDS-1:0] data_valid_i,
-    input logic      [ZAM_WORDS-1:0] recall_fill_valid_i,
-    input logic      [ZAM_WORDS-1:0] recall_read_valid_i,
-    input zam_slot_t [ZAM_WORDS-1:0] recall_read_slot_i,
-    input logic      [ZAM_WORDS-1:0] recall_read_ready_i,
-    input logic      [ZAM_WORDS-1:0] recall_data_valid_i,
+    input logic           [ZAM_WORDS-1:0] fill_valid_i,
+    input zam_slot_t      [ZAM_WORDS-1:0] fill_slot_i,
+    input logic           [ZAM_WORDS-1:0] fill_ready_i,
+    input logic           [ZAM_WORDS-1:0] read_valid_i,
+    input zam_slot_t      [ZAM_WORDS-1:0] read_slot_i,
+    input logic           [ZAM_WORDS-1:0] read_ready_i,
+    input logic           [ZAM_WORDS-1:0] data_valid_i,
+    input logic           [ZAM_WORDS-1:0] recall_fill_valid_i,
+    input logic           [ZAM_WORDS-1:0] recall_read_valid_i,
+    input zam_slot_t      [ZAM_WORDS-1:0] recall_read_slot_i,
+    input zam_line_addr_t [ZAM_WORDS-1:0] recall_read_line_addr_i,
+    input logic           [ZAM_WORDS-1:0] recall_read_ready_i,
+    input logic           [ZAM_WORDS-1:0] recall_data_valid_i,
 
     // WATCH
     input logic                             arm_valid_i,
@@ -198,12 +200,20 @@ module zam_line_buffer_chk
 
     // A reset in the last two cycles drops reads that were in flight.
     a_readout_data_latency :
-    assert property ($past(rst_ni) && $past(rst_ni, 2)
-                     |-> data_valid_i[bank] == $past(read_valid_i[bank] && read_ready_i[bank], 2));
+    assert property ($past(
+        rst_ni
+    ) && $past(
+        rst_ni, 2
+    ) |-> data_valid_i[bank] == $past(
+        read_valid_i[bank] && read_ready_i[bank], 2
+    ));
 
     a_recall_data_latency :
-    assert property ($past(rst_ni) && $past(rst_ni, 2)
-                     |-> recall_data_valid_i[bank] == $past(
+    assert property ($past(
+        rst_ni
+    ) && $past(
+        rst_ni, 2
+    ) |-> recall_data_valid_i[bank] == $past(
         recall_read_valid_i[bank] && recall_read_ready_i[bank], 2
     ));
 
@@ -268,6 +278,16 @@ module zam_line_buffer_chk
   assert property (alloc_valid_i |-> alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W] == zam_set_of(
       alloc_line_addr_i
   ));
+
+  // The slot keeps its tag until the recall releases it.
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_recall_line
+    a_recall_read_line :
+    assert property (recall_read_valid_i[bank]
+                     |-> recall_read_line_addr_i[bank] == {
+                       tag_i[recall_read_slot_i[bank]],
+                       recall_read_slot_i[bank][ZAM_SLOT_W-1:ZAM_WAY_W]
+                     });
+  end
 
   a_lookup_unique :
   assert property ($onehot0(lookup_way_hit_i));
@@ -360,56 +380,58 @@ module zam_line_buffer_chk
 endmodule
 
 bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .pass_valid_i        (pass.valid),
-    .pass_i              (pass.pass),
-    .bubble_i            (pass.bubble),
-    .result_valid_i      (result.valid),
-    .result_i            (result.result),
-    .retire_valid_i      (pass.retire_valid),
-    .retire_slot_i       (pass.retire_slot),
-    .pass_write_i        (wr_valid),
-    .fp_out_valid_i      (u_rmw.fp_out_valid),
-    .state_i             (dir.state),
-    .alloc_valid_i       (dir.alloc_valid),
-    .alloc_slot_i        (dir.alloc_slot),
-    .alloc_line_addr_i   (dir.alloc_line_addr),
-    .lookup_way_hit_i    (u_directory.way_hit),
-    .readout_done_valid_i(residency.readout_done_valid),
-    .readout_done_slot_i (residency.readout_done_slot),
-    .release_valid_i     (residency.release_valid),
-    .release_slot_i      (residency.release_slot),
-    .held_valid_i        (residency.held_valid),
-    .held_slot_i         (residency.held_slot),
-    .fill_valid_i        (bank.fill_valid),
-    .fill_slot_i         (bank.fill_slot),
-    .fill_ready_i        (bank.fill_ready),
-    .read_valid_i        (bank.read_valid),
-    .read_slot_i         (bank.read_slot),
-    .read_ready_i        (bank.read_ready),
-    .data_valid_i        (bank.data_valid),
-    .recall_fill_valid_i (recall_bank.fill_valid),
-    .recall_read_valid_i (recall_bank.read_valid),
-    .recall_read_slot_i  (recall_bank.read_slot),
-    .recall_read_ready_i (recall_bank.read_ready),
-    .recall_data_valid_i (recall_bank.data_valid),
-    .arm_valid_i         (watch.arm_valid),
-    .armed_i             (watch.armed),
-    .arm_slot_i          (watch.arm.slot),
-    .wake_valid_i        (watch.wake_valid),
-    .wake_slot_i         (watch.wake_slot),
-    .wake_reason_i       (watch.wake_reason),
-    .wake_pending_i      (u_wake.pending_q),
-    .wake_recall_i       (u_wake.recall_q),
-    .inject_valid_i      (ctrl_i.inject_valid),
-    .inject_done_i       (inject_done_o),
-    .bank_readout_i      (u_bank_sched.engine_rd_q | u_bank_sched.recall_rd_q),
-    .bank_single_i       (rd_single),
-    .bank_double_i       (rd_double),
-    .decode_valid_i      (u_rmw.valid_q[1]),
-    .decode_single_i     (u_rmw.single_used),
-    .decode_double_i     (u_rmw.double_used),
-    .err_valid_i         (err_valid_o),
-    .err_i               (err_o)
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .pass_valid_i           (pass.valid),
+    .pass_i                 (pass.pass),
+    .bubble_i               (pass.bubble),
+    .result_valid_i         (result.valid),
+    .result_i               (result.result),
+    .retire_valid_i         (pass.retire_valid),
+    .retire_slot_i          (pass.retire_slot),
+    .pass_write_i           (wr_valid),
+    .fp_out_valid_i         (u_rmw.fp_out_valid),
+    .state_i                (dir.state),
+    .tag_i                  (dir.tag),
+    .alloc_valid_i          (dir.alloc_valid),
+    .alloc_slot_i           (dir.alloc_slot),
+    .alloc_line_addr_i      (dir.alloc_line_addr),
+    .lookup_way_hit_i       (u_directory.way_hit),
+    .readout_done_valid_i   (residency.readout_done_valid),
+    .readout_done_slot_i    (residency.readout_done_slot),
+    .release_valid_i        (residency.release_valid),
+    .release_slot_i         (residency.release_slot),
+    .held_valid_i           (residency.held_valid),
+    .held_slot_i            (residency.held_slot),
+    .fill_valid_i           (bank.fill_valid),
+    .fill_slot_i            (bank.fill_slot),
+    .fill_ready_i           (bank.fill_ready),
+    .read_valid_i           (bank.read_valid),
+    .read_slot_i            (bank.read_slot),
+    .read_ready_i           (bank.read_ready),
+    .data_valid_i           (bank.data_valid),
+    .recall_fill_valid_i    (recall_bank.fill_valid),
+    .recall_read_valid_i    (recall_bank.read_valid),
+    .recall_read_slot_i     (recall_bank.read_slot),
+    .recall_read_line_addr_i(recall_bank.read_line_addr),
+    .recall_read_ready_i    (recall_bank.read_ready),
+    .recall_data_valid_i    (recall_bank.data_valid),
+    .arm_valid_i            (watch.arm_valid),
+    .armed_i                (watch.armed),
+    .arm_slot_i             (watch.arm.slot),
+    .wake_valid_i           (watch.wake_valid),
+    .wake_slot_i            (watch.wake_slot),
+    .wake_reason_i          (watch.wake_reason),
+    .wake_pending_i         (u_wake.pending_q),
+    .wake_recall_i          (u_wake.recall_q),
+    .inject_valid_i         (ctrl_i.inject_valid),
+    .inject_done_i          (inject_done_o),
+    .bank_readout_i         (u_bank_sched.engine_rd_q | u_bank_sched.recall_rd_q),
+    .bank_single_i          (rd_single),
+    .bank_double_i          (rd_double),
+    .decode_valid_i         (u_rmw.valid_q[1]),
+    .decode_single_i        (u_rmw.single_used),
+    .decode_double_i        (u_rmw.double_used),
+    .err_valid_i            (err_valid_o),
+    .err_i                  (err_o)
 );

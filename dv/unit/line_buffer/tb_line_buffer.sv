@@ -13,12 +13,12 @@ module tb_line_buffer;
 
   always #5 clk = ~clk;
 
-  zam_ctrl_t ctrl;
-  logic      inject_done;
+  zam_ctrl_t                 ctrl;
+  logic                      inject_done;
   logic      [ZAM_WORDS-1:0] err_valid;
   zam_err_t  [ZAM_WORDS-1:0] err;
-  zam_perf_t perf;
-  logic      armed_bit;
+  zam_perf_t                 perf;
+  logic                      armed_bit;
 
   zam_pass_if pass_if ();
   zam_result_if result_if ();
@@ -578,6 +578,7 @@ module tb_line_buffer;
 
   fill_word_t            fill_q               [     ZAM_WORDS] [$];
   zam_slot_t             readout_q            [     ZAM_WORDS] [$];
+  zam_line_addr_t        readout_line_q       [     ZAM_WORDS] [$];
   readout_expect_t       readout_exp_q        [     ZAM_WORDS] [$];
   readout_expect_t       recall_exp_q         [     ZAM_WORDS] [$];
   int                    fill_wait            [     ZAM_WORDS];
@@ -685,6 +686,7 @@ module tb_line_buffer;
               fill_jobs[index].readout_done_sent = 1'b0;
               for (int word = 0; word < ZAM_WORDS; word++) begin
                 readout_q[word].push_back(zam_slot_t'(slot));
+                readout_line_q[word].push_back(m_line[slot]);
               end
             end
           end
@@ -788,6 +790,7 @@ module tb_line_buffer;
     release_taken = 1'b0;
     recall_if.read_valid = '0;
     recall_if.read_slot = '0;
+    recall_if.read_line_addr = '0;
     foreach (recall_jobs[index]) begin
       int slot;
       slot = recall_jobs[index].slot;
@@ -810,8 +813,10 @@ module tb_line_buffer;
             recall_reading = 1'b1;
             recall_slot_now = zam_slot_t'(slot);
             recall_if.read_valid = recall_jobs[index].read_left;
-            for (int word = 0; word < ZAM_WORDS; word++)
-            recall_if.read_slot[word] = zam_slot_t'(slot);
+            for (int word = 0; word < ZAM_WORDS; word++) begin
+              recall_if.read_slot[word] = zam_slot_t'(slot);
+              recall_if.read_line_addr[word] = m_line[slot];
+            end
           end
           if (recall_jobs[index].data_left == 0) begin
             recall_reading = 1'b0;
@@ -843,6 +848,8 @@ module tb_line_buffer;
       bank_if.read_valid[word] = readout_q[word].size() != 0;
       bank_if.read_slot[word] = (readout_q[word].size() != 0) ? readout_q[word][0]
                                                               : zam_slot_t'($urandom());
+      bank_if.read_line_addr[word] = (readout_line_q[word].size() != 0) ? readout_line_q[word][0]
+          : zam_line_addr_t'({$urandom(), $urandom()});
     end
     recall_if.fill_valid = '0;
     recall_if.fill_slot  = '0;
@@ -1068,11 +1075,8 @@ module tb_line_buffer;
     end
   endtask
 
-  // Every corrupted word read out is reported. A victim readout has no line
-  // address any more.
-  task automatic expect_readout_error(int slot, int word, bit victim);
-    zam_line_addr_t line;
-    line = victim ? '0 : m_line[slot];
+  // Every corrupted word read out is reported with the line it held.
+  task automatic expect_readout_error(int slot, int word, zam_line_addr_t line);
     if (flip_weight(m_flip[slot][word]) >= 2) begin
       readout_err_q.push_back('{now + 2, ZAM_ERR_ECC_DOUBLE, word, line});
     end else if (flip_weight(m_flip[slot][word]) == 1) begin
@@ -1084,12 +1088,9 @@ module tb_line_buffer;
     err_expect_t want[ZAM_WORDS];
     bit have[ZAM_WORDS];
     bit readout_double[ZAM_WORDS];
-    bit readout[ZAM_WORDS];
     int reports;
-    int pick;
     have = '{default: 1'b0};
     readout_double = '{default: 1'b0};
-    readout = '{default: 1'b0};
     while (pass_err_q.size() != 0 && pass_err_q[0].due < now) begin
       fail("pass error report missing");
       void'(pass_err_q.pop_front());
@@ -1111,18 +1112,8 @@ module tb_line_buffer;
       if (have[item.word]) fail($sformatf("model reads bank %0d twice", item.word));
       want[item.word] = item;
       have[item.word] = 1'b1;
-      readout[item.word] = 1'b1;
       readout_double[item.word] = item.kind == ZAM_ERR_ECC_DOUBLE;
     end
-
-    // Readout reports of a cycle carry the line of the lowest bank with a
-    // double-bit error, else of the lowest bank with any error.
-    pick = -1;
-    for (int bank = ZAM_WORDS - 1; bank >= 0; bank--) if (readout_double[bank]) pick = bank;
-    if (pick < 0) begin
-      for (int bank = ZAM_WORDS - 1; bank >= 0; bank--) if (readout[bank]) pick = bank;
-    end
-    for (int bank = 0; bank < ZAM_WORDS; bank++) if (readout[bank]) want[bank].line = want[pick].line;
 
     reports = 0;
     for (int bank = 0; bank < ZAM_WORDS; bank++) begin
@@ -1140,8 +1131,8 @@ module tb_line_buffer;
                ));
         end
         if (err[bank].line_addr !== want[bank].line) begin
-          fail($sformatf("error line %h on bank %0d, model %h", err[bank].line_addr, bank,
-                         want[bank].line));
+          fail($sformatf(
+               "error line %h on bank %0d, model %h", err[bank].line_addr, bank, want[bank].line));
         end
         if (readout_double[bank]) readout_doubles++;
       end
@@ -1181,7 +1172,7 @@ module tb_line_buffer;
           slot = int'(recall_if.read_slot[word]);
           recall_exp_q[word].push_back('{now + 2, zam_slot_t'(slot), stored_view(slot, word),
                                        flip_weight(m_flip[slot][word]) >= 2});
-          expect_readout_error(slot, word, 1'b0);
+          expect_readout_error(slot, word, m_line[slot]);
           foreach (recall_jobs[index]) begin
             if (recall_jobs[index].slot == slot && recall_jobs[index].phase == 2) begin
               recall_jobs[index].read_left[word] = 1'b0;
@@ -1204,8 +1195,9 @@ module tb_line_buffer;
           slot = int'(bank_if.read_slot[word]);
           readout_exp_q[word].push_back('{now + 2, zam_slot_t'(slot), stored_view(slot, word),
                                         flip_weight(m_flip[slot][word]) >= 2});
-          expect_readout_error(slot, word, 1'b1);
+          expect_readout_error(slot, word, readout_line_q[word][0]);
           void'(readout_q[word].pop_front());
+          void'(readout_line_q[word].pop_front());
           read_wait[word] = 0;
         end else begin
           read_wait[word]++;
@@ -1457,6 +1449,7 @@ module tb_line_buffer;
       for (int word = 0; word < ZAM_WORDS; word++) begin
         fill_q[word].delete();
         readout_q[word].delete();
+        readout_line_q[word].delete();
         readout_exp_q[word].delete();
         recall_exp_q[word].delete();
         fill_wait[word]   = 0;
