@@ -211,18 +211,20 @@ Victim choice is split over the two append cycles. In the first cycle the tracke
 
 - the way granted in the snapshot cycle, when it is in the same set, so two misses to one set in consecutive cycles never take the same way;
 - every way whose slot is busy in the current cycle, which catches a chain appended in the snapshot cycle;
-- every occupied way whose line matches an accepted recall, including a recall accepted in the current cycle.
+- every occupied way whose line matches a recall accepted before the current cycle.
 
-The need-fill, filling and draining states are read live as well, so a way that becomes valid in the snapshot cycle is offered at once. A way that is valid or invalid in the snapshot leaves those states only through a grant, a new chain or a drain, and a drain needs an accepted recall, so each change is caught by a mask and the snapshot tag is still the tag of the line in the way.
+The recall mask is taken from a registered copy of the recall entries, so the request port of the recall engine stays out of the grant path. A recall accepted in the cycle of the choice comes second. Its lookup runs two cycles later, finds the victim in the pending-write-back table, and answers "written back" after the acknowledge, while the watchers get EVICT. An entry freed in the previous cycle still masks its way for one more cycle.
+
+The need-fill, filling and draining states are read live as well, so a way that becomes valid in the snapshot cycle is offered at once. A way that is valid or invalid in the snapshot leaves those states only through a grant, a new chain or a drain. A drain starts at the earliest two cycles after its recall is accepted, so each change is caught by a mask and the snapshot tag is still the tag of the line in the way.
 
 When ``look_valid`` was low in the previous cycle, or the snapshot set differs from the set of the request, the ways are read from the directory in the same cycle, as before the split. The choice is then the same, and only the path is longer.
 
-Only the busy bits, the busy states and the recall addresses are read live, selected by the set of the registered request, so the grant, the slot and the victim address settle early in the cycle for the directory allocation, the pending-write-back table and the MSHR queue. The recall engine no longer watches allocations, because victim choice never takes a way with an accepted recall.
+Only the busy bits and the busy states are read live, selected by the set of the registered request, so the grant, the slot and the victim address settle early in the cycle for the directory allocation, the pending-write-back table and the MSHR queue. The recall engine does not watch allocations, because victim choice never takes a way whose recall was accepted in an earlier cycle, and the lookup of a later recall already sees the victim in the table.
 
 Recall
 ------
 
-The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. A recall accepted in a cycle makes its way ineligible for victim choice in that cycle, and the way stays ineligible until the recall has drained and released it. The recall therefore always drains the line itself, and its watchers are woken with reason RECALL. An op appended in the cycle of a recall readout stays in the chain, and the slot returns to need-fill. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
+The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. The model lets a recall make its way ineligible for victim choice in its acceptance cycle. The RTL makes the way ineligible from the next cycle until the recall has drained and released it, and a choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage). Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. An op appended in the cycle of a recall readout stays in the chain, and the slot returns to need-fill. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
 
 A recall of a held line blocks issue for the slot unless its first pass is owed, waits for the passes in flight to leave the write stage, reads all eight banks in one bubble cycle, writes the line back from its own staging with priority on the write lanes, and answers after the acknowledge. A remaining chain goes back to need-fill and reacquires after the response.
 

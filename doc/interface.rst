@@ -421,7 +421,7 @@ The answers mean:
 * An acknowledge of the line's write-back in the same cycle as the recall's acceptance makes the answer "written back".
 * A recall answered "not present" keeps that answer even if the unit later fills and writes the line back before the response handshake.
 
-From the cycle a recall is accepted until its response handshake, victim choice never takes the way that holds the recalled line. A held line is therefore always drained by its recall, and its watchers get wakes with reason RECALL. A line that was chosen as a victim before the recall was accepted is already being written back, and the recall is answered "written back" after that write-back's acknowledge.
+From the cycle after a recall is accepted until its response handshake, victim choice never takes the way that holds the recalled line. Such a line is therefore drained by its recall, and its watchers get wakes with reason RECALL. A line chosen as a victim before the recall was accepted, or in the cycle the recall is accepted, counts as evicted first. It is already being written back, its watchers get wakes with reason EVICT, and the recall is answered "written back" after that write-back's acknowledge.
 
 The unit accepts a recall whenever one of its four recall entries is free, whatever the state of the line. It never holds ``lrd`` or ``lwa`` ready low because of a recall, and the LLC must never hold a ReadUnique or an acknowledge waiting for a recall response. The home node may hold a ReadUnique on ``lrq`` while it takes a line back from another agent.
 

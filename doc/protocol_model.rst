@@ -239,8 +239,11 @@ interface specification.
    recall: it is answered "written back".
 8. A recall accepted in a cycle makes the way it drains busy for victim
    choice in that same cycle. The RTL keeps the way out of victim choice
-   until the response handshake, which is one of the choices the model
-   allows.
+   from the cycle after the acceptance until the response handshake. A
+   choice in the acceptance cycle is ordered ahead of the recall, because
+   the recall lookup runs two cycles later and finds the victim in the
+   pending-write-back table. The model does not contain that ordering, so
+   it does not cover this case.
 9. An op appended to a slot in the cycle of the slot's recall readout stays
    in the chain, and the slot goes back to need-fill.
 10. The first-pass-owed bit is set when the last fill beat is accepted and

@@ -19,48 +19,52 @@ module zam_fill_victim
     output logic           commit_o,
 
     // SLOT STATE
-    input logic            [  ZAM_SLOTS-1:0]                      slot_busy_i,
-    input logic            [  ZAM_SLOTS-1:0]                      slot_watched_i,
-    input zam_slot_state_e [  ZAM_SLOTS-1:0]                      state_i,
-    input zam_tag_t        [  ZAM_SLOTS-1:0]                      tag_i,
-    input logic            [   ZAM_SETS-1:0][     ZAM_PLRU_W-1:0] plru_i,
-    input logic                                                   table_room_i,
-    input logic            [ZAM_RECALLS-1:0]                      recall_valid_i,
-    input zam_line_addr_t  [ZAM_RECALLS-1:0]                      recall_line_addr_i
+    input logic            [  ZAM_SLOTS-1:0]                 slot_busy_i,
+    input logic            [  ZAM_SLOTS-1:0]                 slot_watched_i,
+    input zam_slot_state_e [  ZAM_SLOTS-1:0]                 state_i,
+    input zam_tag_t        [  ZAM_SLOTS-1:0]                 tag_i,
+    input logic            [   ZAM_SETS-1:0][ZAM_PLRU_W-1:0] plru_i,
+    input logic                                              table_room_i,
+    input logic            [ZAM_RECALLS-1:0]                 recall_valid_i,
+    input zam_line_addr_t  [ZAM_RECALLS-1:0]                 recall_line_addr_i
 );
 
   // SNAPSHOT OF THE NEXT SET
-  logic                                 snap_valid_q;
-  logic     [ZAM_SET_W-1:0]             snap_set_q;
-  logic     [ ZAM_WAYS-1:0]             snap_invalid_q;
-  logic     [ ZAM_WAYS-1:0]             snap_watched_q;
-  zam_tag_t [ ZAM_WAYS-1:0]             snap_tag_q;
-  logic     [ZAM_PLRU_W-1:0]            snap_plru_q;
+  logic                             snap_valid_q;
+  logic           [  ZAM_SET_W-1:0] snap_set_q;
+  logic           [   ZAM_WAYS-1:0] snap_invalid_q;
+  logic           [   ZAM_WAYS-1:0] snap_watched_q;
+  zam_tag_t       [   ZAM_WAYS-1:0] snap_tag_q;
+  logic           [ ZAM_PLRU_W-1:0] snap_plru_q;
 
   // LAST GRANT
-  logic                                 commit_q;
-  zam_slot_t                            commit_slot_q;
+  logic                             commit_q;
+  zam_slot_t                        commit_slot_q;
+
+  // RECALLS ACCEPTED BEFORE THIS CYCLE
+  logic           [ZAM_RECALLS-1:0] recall_valid_q;
+  zam_line_addr_t [ZAM_RECALLS-1:0] recall_line_addr_q;
 
   // WAYS OF THE REQUESTED SET
-  logic     [ZAM_SET_W-1:0]             set;
-  logic                                 use_snapshot;
-  logic     [ ZAM_WAYS-1:0]             live_invalid;
-  logic     [ ZAM_WAYS-1:0]             live_state_busy;
-  logic     [ ZAM_WAYS-1:0]             live_watched;
-  zam_tag_t [ ZAM_WAYS-1:0]             live_tag;
-  logic     [ ZAM_WAYS-1:0]             way_invalid;
-  logic     [ ZAM_WAYS-1:0]             way_busy;
-  logic     [ ZAM_WAYS-1:0]             way_watched;
-  zam_tag_t [ ZAM_WAYS-1:0]             way_tag;
-  logic     [ZAM_PLRU_W-1:0]            plru;
-  logic     [ ZAM_WAYS-1:0]             way_granted;
-  logic     [ ZAM_WAYS-1:0]             way_recalled;
-  logic     [ ZAM_WAYS-1:0]             free_invalid;
-  logic     [ ZAM_WAYS-1:0]             free_unwatched;
-  logic     [ ZAM_WAYS-1:0]             free_any;
-  logic     [ ZAM_WAYS-1:0]             candidates;
-  logic     [ZAM_WAY_W-1:0]             way;
-  logic                                 way_found;
+  logic           [  ZAM_SET_W-1:0] set;
+  logic                             use_snapshot;
+  logic           [   ZAM_WAYS-1:0] live_invalid;
+  logic           [   ZAM_WAYS-1:0] live_state_busy;
+  logic           [   ZAM_WAYS-1:0] live_watched;
+  zam_tag_t       [   ZAM_WAYS-1:0] live_tag;
+  logic           [   ZAM_WAYS-1:0] way_invalid;
+  logic           [   ZAM_WAYS-1:0] way_busy;
+  logic           [   ZAM_WAYS-1:0] way_watched;
+  zam_tag_t       [   ZAM_WAYS-1:0] way_tag;
+  logic           [ ZAM_PLRU_W-1:0] plru;
+  logic           [   ZAM_WAYS-1:0] way_granted;
+  logic           [   ZAM_WAYS-1:0] way_recalled;
+  logic           [   ZAM_WAYS-1:0] free_invalid;
+  logic           [   ZAM_WAYS-1:0] free_unwatched;
+  logic           [   ZAM_WAYS-1:0] free_any;
+  logic           [   ZAM_WAYS-1:0] candidates;
+  logic           [  ZAM_WAY_W-1:0] way;
+  logic                             way_found;
 
   // SNAPSHOT
   // The state, tags and pLRU bits of the set named by the tracker are
@@ -70,9 +74,11 @@ module zam_fill_victim
     if (!rst_ni) begin
       snap_valid_q <= 1'b0;
       commit_q <= 1'b0;
+      recall_valid_q <= '0;
     end else begin
       snap_valid_q <= look_valid_i;
       commit_q <= commit_o;
+      recall_valid_q <= recall_valid_i;
     end
   end
 
@@ -80,11 +86,12 @@ module zam_fill_victim
     snap_set_q <= look_set_i;
     snap_plru_q <= plru_i[look_set_i];
     commit_slot_q <= slot_o;
+    recall_line_addr_q <= recall_line_addr_i;
     for (int index = 0; index < ZAM_WAYS; index++) begin
       zam_slot_t       slot;
       zam_slot_state_e state;
 
-      slot = {look_set_i, ZAM_WAY_W'(index)};
+      slot  = {look_set_i, ZAM_WAY_W'(index)};
       state = state_i[slot];
       snap_invalid_q[index] <= state == ZAM_SLOT_INVALID;
       snap_watched_q[index] <= slot_watched_i[slot];
@@ -121,6 +128,10 @@ module zam_fill_victim
   // tracker's busy bits are read live, which covers a chain appended in the
   // snapshot cycle. A way whose line has an accepted recall is left to the
   // recall, which must drain it itself so its watchers see reason RECALL.
+  // Recalls are taken one cycle late to keep the request port out of the
+  // grant path. A recall accepted in the cycle that evicts its line finds
+  // the line being written back, and an entry freed in the previous cycle
+  // still masks its way for one more cycle.
   for (genvar index = 0; index < ZAM_WAYS; index++) begin : g_mask
     logic [ZAM_RECALLS-1:0] recall_match;
 
@@ -128,8 +139,8 @@ module zam_fill_victim
         && (commit_slot_q == {set, ZAM_WAY_W'(index)});
 
     for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_recall
-      assign recall_match[entry] = recall_valid_i[entry]
-          && (recall_line_addr_i[entry] == {way_tag[index], set});
+      assign recall_match[entry] = recall_valid_q[entry]
+          && (recall_line_addr_q[entry] == {way_tag[index], set});
     end
 
     assign way_recalled[index] = !way_invalid[index] && (|recall_match);

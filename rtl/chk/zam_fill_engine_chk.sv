@@ -229,12 +229,22 @@ module zam_fill_engine_chk
       table_valid
   ) + RESERVE < ZAM_WB_ENTRIES && !table_valid[victim_tag]);
 
-  // A way whose line has an accepted recall is left for the recall to drain.
+  // A way whose line had an accepted recall in the previous cycle is left for
+  // the recall to drain. A recall accepted in the grant cycle comes second.
+  logic [ZAM_RECALLS-1:0] recall_block_valid_q;
+  logic [ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] recall_block_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    recall_block_valid_q <= rst_ni ? recall_block_valid_i : '0;
+    recall_block_addr_q  <= recall_block_addr_i;
+  end
+
   always_comb begin
     grant_recalled = 1'b0;
     for (int index = 0; index < ZAM_RECALLS; index++) begin
-      if (recall_block_valid_i[index] && state[slot] != ZAM_SLOT_INVALID
-          && recall_block_addr_i[index] == {tag[slot], slot[ZAM_SLOT_W-1-:ZAM_SET_W]}) begin
+      if (recall_block_valid_q[index] && recall_block_valid_i[index]
+          && state[slot] != ZAM_SLOT_INVALID
+          && recall_block_addr_q[index] == {tag[slot], slot[ZAM_SLOT_W-1-:ZAM_SET_W]}) begin
         grant_recalled = 1'b1;
       end
     end

@@ -23,21 +23,21 @@ module zam_recall_engine_chk
     input logic            [ZAM_SLOTS-1:0] slot_busy_i,
 
     // LINE BUFFER
-    input logic      [ZAM_WORDS-1:0] read_valid,
-    input zam_slot_t [ZAM_WORDS-1:0] read_slot,
-    input logic      [ZAM_WORDS-1:0] read_ready,
-    input logic      [ZAM_WORDS-1:0] data_valid,
-    input zam_slot_t [ZAM_WORDS-1:0] data_slot,
-    input logic      [ZAM_WORDS-1:0] fill_valid,
-    input logic                      drain_valid,
-    input zam_slot_t                 drain_slot,
-    input logic                      release_valid,
-    input zam_slot_t                 release_slot,
-    input logic                      release_refill,
+    input logic      [  ZAM_WORDS-1:0] read_valid,
+    input zam_slot_t [  ZAM_WORDS-1:0] read_slot,
+    input logic      [  ZAM_WORDS-1:0] read_ready,
+    input logic      [  ZAM_WORDS-1:0] data_valid,
+    input zam_slot_t [  ZAM_WORDS-1:0] data_slot,
+    input logic      [  ZAM_WORDS-1:0] fill_valid,
+    input logic                        drain_valid,
+    input zam_slot_t                   drain_slot,
+    input logic                        release_valid,
+    input zam_slot_t                   release_slot,
+    input logic                        release_refill,
     input logic      [ZAM_RECALLS-1:0] force_valid,
     input zam_slot_t [ZAM_RECALLS-1:0] force_slot,
-    input logic                      alloc_valid_i,
-    input zam_slot_t                 alloc_slot_i,
+    input logic                        alloc_valid_i,
+    input zam_slot_t                   alloc_slot_i,
 
     // FILL ENGINE
     input logic           [ZAM_RECALLS-1:0]                 recall_block_valid_o,
@@ -94,6 +94,7 @@ module zam_recall_engine_chk
   zam_line_addr_t                        drain_line;
   zam_line_addr_t                        alloc_line;
   logic                                  alloc_recalled;
+  logic           [ZAM_RECALLS-1:0]      behind_victim_q;  // evicted in the acceptance cycle
 
   assign accept = rcq_valid_i && rcq_ready_o;
   assign rcs_done = rcs_valid_o && rcs_ready_i;
@@ -110,13 +111,13 @@ module zam_recall_engine_chk
         held_now = 1'b1;
       end
     end
-    alloc_recalled = accept && (rcq_addr_i == alloc_line);
+    alloc_recalled = 1'b0;
     open_count = 0;
     for (int index = 0; index < ZAM_RECALLS; index++) begin
       open_count += int'(open_q[index]);
-      rcq_match[index] = open_q[index] && line_q[index] == rcq_addr_i;
-      rcs_match[index] = open_q[index] && line_q[index] == rcs_addr_o;
-      lrq_match[index] = open_q[index] && line_q[index] == lrq_addr_i;
+      rcq_match[index]   = open_q[index] && line_q[index] == rcq_addr_i;
+      rcs_match[index]   = open_q[index] && line_q[index] == rcs_addr_o;
+      lrq_match[index]   = open_q[index] && line_q[index] == lrq_addr_i;
       drain_match[index] = open_q[index] && line_q[index] == drain_line;
       if (open_q[index] && line_q[index] == alloc_line) begin
         alloc_recalled = 1'b1;
@@ -161,6 +162,8 @@ module zam_recall_engine_chk
             early_ack_q[index] <= 1'b0;
             acked_q[index] <= 1'b0;
             age_q[index] <= 2'd1;
+            behind_victim_q[index] <= alloc_valid_i && state[alloc_slot_i] != ZAM_SLOT_INVALID
+                && alloc_line == rcq_addr_i;
             break;
           end
         end
@@ -247,6 +250,11 @@ module zam_recall_engine_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rcs_done && (rcs_match & held_q) != '0 |-> rcs_status_o == ZAM_RCS_WRITTEN_BACK);
 
+  a_behind_victim_written_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rcs_done && (rcs_match & behind_victim_q) != '0
+      |-> rcs_status_o == ZAM_RCS_WRITTEN_BACK && (rcs_match & behind_victim_q & ~acked_q) == '0);
+
   a_written_back_after_ack :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rcs_done && rcs_status_o == ZAM_RCS_WRITTEN_BACK |-> (rcs_match & ~acked_q) == '0);
@@ -276,7 +284,9 @@ module zam_recall_engine_chk
       drain_valid |-> state[drain_slot] == ZAM_SLOT_VALID && inflight_zero_i[drain_slot]
       && !first_pass_owed_i[drain_slot]);
 
-  // Victim choice leaves a line under recall alone from the acceptance on.
+  // Victim choice leaves a line under recall alone from the cycle after the
+  // acceptance. A choice in the acceptance cycle is an eviction ahead of the
+  // recall, which is then answered "written back" after the acknowledge.
   a_no_victim_of_recalled_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i && state[alloc_slot_i] != ZAM_SLOT_INVALID |-> !alloc_recalled);

@@ -127,6 +127,8 @@ module tb_fill_engine #(
   logic [ZAM_LINE_ADDR_W-1:0] refill_line;
   logic [ZAM_RECALLS-1:0] block_valid;
   logic [ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] block_addr;
+  logic [ZAM_RECALLS-1:0] block_valid_last;
+  logic [ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] block_addr_last;
   logic recall_wb_valid;
   logic recall_wb_ready;
   logic [ZAM_LINE_ADDR_W-1:0] recall_wb_line;
@@ -240,6 +242,7 @@ module tb_fill_engine #(
   int snapshot_grants;
   int live_grants;
   int recall_skips;
+  int recalls_behind_victim;
 
   // FORCED SLOT
   bit forcing;
@@ -377,16 +380,17 @@ module tb_fill_engine #(
   // VICTIM CHOICE REFERENCE
   // Ways that are not busy, invalid ones first, then unwatched ones, then by
   // the tree pLRU of the set, turning away from a half with no candidate.
+  // Recalls count from the cycle after their acceptance.
   function automatic bit line_recalled(zam_line_addr_t line);
     for (int index = 0; index < ZAM_RECALLS; index++) begin
-      if (block_valid[index] && block_addr[index] == line) return 1'b1;
+      if (block_valid_last[index] && block_addr_last[index] == line) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // With a snapshot the invalid state, tags, watchers and pLRU bits are those
-  // of the previous cycle, the way granted then is taken, and busy bits, busy
-  // states and recalls are current.
+  // of the previous cycle, the way granted then is taken, and busy bits and
+  // busy states are current.
   function automatic void reference_victim(zam_line_addr_t line, input bit snapshot,
                                            output bit found, output int way, output bit victim);
     int set;
@@ -883,6 +887,17 @@ module tb_fill_engine #(
     else live_grants++;
     granted_last = 1'b1;
     granted_slot = slot;
+
+    // A recall accepted in the grant cycle comes after the eviction, so it
+    // only blocks the line until the write-back is through.
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      if (recalls[index].state == RC_ACCEPTED && int'(recalls[index].slot) == slot
+          && recalls[index].start == cycle) begin
+        recalls[index].state = RC_BLOCK_ONLY;
+        recalls[index].countdown = $urandom_range(60, 5);
+        recalls_behind_victim++;
+      end
+    end
     for (int index = 0; index < ZAM_WAYS; index++) begin
       int other = set * ZAM_WAYS + index;
       if (slot_state[other] == ZAM_SLOT_VALID && !busy[other] && !in_fill[other]
@@ -1332,6 +1347,8 @@ module tb_fill_engine #(
     drive();
     #1;
     observe();
+    block_valid_last = rst_n ? block_valid : '0;
+    block_addr_last = block_addr;
     cycle++;
   endtask
 
@@ -1459,6 +1476,7 @@ module tb_fill_engine #(
     snapshot_grants = 0;
     live_grants = 0;
     recall_skips = 0;
+    recalls_behind_victim = 0;
     forced_count = 0;
     forced_latency_max = 0;
     forced_read_seen = 1'b0;
@@ -1588,6 +1606,7 @@ module tb_fill_engine #(
           forced_read_seen, forced_fill_seen));
     $display("%0d snapshot grants, %0d live grants, %0d grants past a recalled way,",
              snapshot_grants, live_grants, recall_skips,
+             " %0d recalls behind a victim in their acceptance cycle,", recalls_behind_victim,
              " %0d forced slots, longest force %0d cycles", forced_count, forced_latency_max);
     $display("%0d grants, %0d victims, %0d table waits, %0d recall write-backs, %0d refills,",
              grants, victims, table_waits, recall_write_backs, refills,
