@@ -421,7 +421,7 @@ The answers mean:
 * An acknowledge of the line's write-back in the same cycle as the recall's acceptance makes the answer "written back".
 * A recall answered "not present" keeps that answer even if the unit later fills and writes the line back before the response handshake.
 
-From the cycle a recall is accepted until its response handshake, victim choice never takes the way that holds the recalled line. A held line is therefore always drained by its recall, and its watchers get wakes with reason RECALL. A line that was chosen as a victim before the recall was accepted is already being written back, and the recall is answered "written back" after that write-back's acknowledge.
+From the cycle after a recall is accepted until its response handshake, victim choice never takes the way that holds the recalled line. Such a line is therefore drained by its recall, and its watchers get wakes with reason RECALL. A line chosen as a victim before the recall was accepted, or in the cycle the recall is accepted, counts as evicted first. It is already being written back, its watchers get wakes with reason EVICT, and the recall is answered "written back" after that write-back's acknowledge.
 
 The unit accepts a recall whenever one of its four recall entries is free, whatever the state of the line. It never holds ``lrd`` or ``lwa`` ready low because of a recall, and the LLC must never hold a ReadUnique or an acknowledge waiting for a recall response. The home node may hold a ReadUnique on ``lrq`` while it takes a line back from another agent.
 
@@ -507,7 +507,7 @@ A line read out for write-back, after an eviction or for a recall, is checked li
 * a single-bit error is corrected in the written-back data and counted in ``CNT_ECC_SINGLE``;
 * a double-bit error marks that beat poisoned in the write-back, and it is logged, counted and raises ``IRQ_STATUS.ECC_DOUBLE``, as for an operation.
 
-The logged line address is that of the recalled line for a recall readout. For a victim readout it is zero, because the slot already belongs to the new line when the victim is read out.
+The logged line address is the address of the line that was read, for an operation, a victim readout and a recall readout alike.
 
 Data of a poisoned beat is written back as it was stored.
 
