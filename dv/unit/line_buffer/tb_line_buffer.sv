@@ -854,6 +854,12 @@ module tb_line_buffer;
     recall_if.fill_valid = '0;
     recall_if.fill_slot  = '0;
     recall_if.fill_data  = '0;
+
+    // No recall forces a slot in this testbench, so no forced word asks for a bubble.
+    bank_if.forced_read_wait = 1'b0;
+    bank_if.forced_fill_wait = 1'b0;
+    recall_if.forced_read_wait = 1'b0;
+    recall_if.forced_fill_wait = 1'b0;
   endtask
 
   // LOOKUP
