@@ -94,10 +94,10 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - One rule in both sections. The refill decision counts only linked ops. An op in the second append stage whose slot is released without a refill does not link, loses its hit and takes a new slot in the next cycle.
      - Tracker unit test (release clashes in the second append stage). Top-level test ``append_in_recall_readout_cycle``.
    * - 17
-     - VICTIM_ROW_FAILING_CASE
+     - Op X sits in the second append stage with a miss in set 3, and way 2 holds an idle line L. A recall of L is accepted in the same cycle. Masking way 2 in that cycle puts the recall port and a 42-bit compare with eight snapshot tags in front of the grant, and the grant then decides the link, the queue pop, the next snapshot set, the directory write, the table insert and the MSHR queue. The live fallback read of the ways still times a directory-to-allocation path in one cycle.
      - missed target
-     - VICTIM_ROW_FIX
-     - VICTIM_ROW_COVER
+     - The recall mask comes from a registered copy of the recall entries. A recall accepted in the cycle of the victim choice that takes its line counts as after the eviction: it finds the line in the pending-write-back table, is answered "written back" after the acknowledge, and the watchers get EVICT. The snapshot of both candidate sets and the removal of the fallback read are not built, so the timing fault is only partly fixed (known issue).
+     - Fill engine unit test (recalls behind a victim in their acceptance cycle). Recall engine checker (such a recall is answered "written back" after the acknowledge). Top-level test ``recall_meets_victim_choice``. Unit synthesis of ``zam_fill_victim`` and ``make synth``.
    * - 18
      - Four recalls each find their slot's fill words still staged, all in one hot bank, and one forced slot at a time serves them. The fourth write-back ends about 48 cycles after its recall was accepted, and the recall unit test reached 52.
      - missed target
