@@ -46,7 +46,7 @@ Zagarolo-AMU is a far-atomics and synchronization unit for one home-node slice o
 - Recall handling, 256 hardware barriers with generations, 128-entry wait-on-address table.
 - APB4 registers with an error log, error injection, counters and one interrupt.
 
-The specification is in `doc/interface.rst`, the design in `doc/architecture.rst`.
+The specification is in `doc/interface.rst`, the design in `doc/architecture.rst`, the test plan in `doc/test_plan.rst`, and the sign-off checks in `doc/verification.rst`, `doc/formal.rst` and `doc/synthesis.rst`.
 
 ## Status
 
@@ -77,29 +77,49 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab` (Yosys reads the whole design and finds no latch, combinational loop or multiply driven net, and slang's analysis finds no unassigned variable), `make test` (unit tests, the reference model's self-test and the top-level tests) and `make mutants` (the mutant rows of the units listed in `dv/mutants/ci_units.txt`). `make model` runs the two protocol models with rumur (Debian package `rumur`) outside CI.
+It runs these targets in order:
+
+| Target | What it checks |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the shipped build, no waiver |
+| `make elab` | Yosys reads the whole design and finds no latch, combinational loop or multiply driven net, and slang's analysis finds no unassigned variable |
+| `make test` | unit tests, the reference model's self-test and the top-level tests, on fixed seeds from random initial state with assertions on, built with coverage points |
+| `make coverage` | line and branch coverage of the shipped RTL, at least 90 % per unit and in total, and every cover point of the test plan hit; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
+| `make formal` | SymbiYosys proofs of the ordering and once-only rules (`doc/formal.rst`); a proof that fails, times out or is undecided fails the target unless it is listed in `dv/formal/known_failures.txt` |
+| `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, deliberate test bugs applied one at a time to a copy of the tree, each against the test that must catch it |
+
+Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make synth` synthesizes and times the whole block, and `make pnr` places and routes the units listed in `syn/pnr_units.txt`.
 
 The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyPI. It has no BF16 arithmetic, so BF16 sums are FP32 sums rounded once to BF16 by the generator, which is exact for addition. The committed vectors are checked without softfloatpy. Regenerating them needs it.
 
 ## Measured results
 
-Each figure below was printed by the named test in `make test` (top-level run `dv/run_tests.sh`) on its fixed seed. The test fails when the figure misses its target.
+Each throughput and latency figure below was printed by the named test in `make test` (top-level run `dv/run_tests.sh`) on its fixed seed, and the test fails when the figure misses its target.
 
-| Figure | Target | Measured | Test |
+| Figure | Target | Measured | Source |
 |---|---|---|---|
 | hot counter, 64 requesters, 20,000 fetch-and-add | 0.95 responses per cycle | 0.999 | `hot_counter` |
 | scattered mix on resident lines | 0.95 ops per cycle | 1.000 | `scattered_mix` |
-| miss stream, 40-cycle fills | 0.75 ops per cycle | 0.768 (889 set-full hold cycles, MSHR reuse 41.1 cycles) | `miss_stream` |
-| recall, acceptance to last write-back beat | 48 cycles | 17 at most over 16 recalls | `recall_latency` |
-| barrier release after the completing arrival | 8 cycles | 6 at most | `barrier_release_latency` |
-| clock | 450 MHz at the ASAP7 slow corner | missed: worst setup slack -645 ps before placement (372,776 cells) | `make synth` |
+| miss stream, 40-cycle fills | 0.75 ops per cycle | 0.774 (808 set-full hold cycles, MSHR reuse 41.0 cycles) | `miss_stream` |
+| recall, acceptance to last write-back beat | 48 cycles | 16 at most over 16 recalls | `recall_latency` |
+| recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
+| barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
+| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | SYNTH_FIGURE | `make synth` |
+| coverage of the shipped RTL | 90 % of lines and branches per unit | COVERAGE_FIGURE | `make coverage` |
+| formal proofs | every property proved | FORMAL_FIGURE | `make formal` |
+| mutants | every row killed | MUTANT_FIGURE | `make mutants` |
 
-The protocol models pass in `make model` (672,029 and 2,823,012 states). `make synth` gives pre-placement figures only (ideal clock, no wires), described in `doc/synthesis.rst`. No layout has been run.
+The protocol models pass in `make model` (672,029 and 2,823,012 states); they were not rerun after the victim-choice change described under known issues. `make synth` gives pre-placement figures only (ideal clock, no wires), described in `doc/synthesis.rst`.
+
+`make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells the flow routes in reasonable time. Each unit's ports get the same 30 % maximum and 5 % minimum delays as the block's, so a unit run is stricter than the unit inside the block. So far two units have been placed and routed:
+
+| Unit | Cells after layout | Unrouted nets | Router DRC | Setup slack WC (ps) | Hold slack WC (ps) | Setup slack BC (ps) | Hold slack BC (ps) |
+|---|---|---|---|---|---|---|---|
+| `zam_fp_alu` | 15,949 | 0 | 0 | 120.1 | 33.8 | 904.1 | 39.7 |
+| `zam_int_alu` | 7,035 | 0 | 0 | 0.9 | 293.8 | 448.9 | 251.7 |
+
+The `zam_int_alu` layout ran on the integer ALU before its result select moved into the forwarding path (see `doc/synthesis.rst`), so it is to be repeated.
 
 ## Known issues
 
-- The forced issue bubbles for a recall that finds its slot's fill words still staged (rule 11 of the protocol model note) are not built. The line buffer's 8-cycle starvation bubble bounds that wait, so it costs recall latency but cannot hang.
-- A victim choice can take a recalled line's way between the recall's acceptance and its drain (rule 8 of the protocol model note is not met as written). Ownership stays correct and the line is written back once, but its watchers get reason EVICT instead of RECALL.
-- The line buffer reports one error per cycle. A second ECC error in the same cycle is dropped from the counters. A double-bit error found by a victim readout poisons the beat but is not logged.
-- The clock target is missed before placement by 645 ps at the slow corner (`make synth`). The failing cones are the tracker's issue and chain pop feeding the combiner's merge decision in one cycle, the miss path from the ingress queue through victim choice into the directory, recall block and fill table, and the pass-valid path through the line buffer's in-flight vector into the watch table. They need pipelining in the RTL.
-- Coverage, formal proofs and place and route (`make coverage`, `make formal`, `make pnr`) do not exist yet.
+KNOWN_ISSUES
