@@ -9,7 +9,7 @@ MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
 UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv/run_tests.sh
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test mutants model synth clean
+.PHONY: all ci lint elab test mutants model synth pnr clean
 
 all: ci
 
@@ -52,6 +52,10 @@ model:
 # SYNTHESIS AND TIMING, OUTSIDE CI
 synth:
 	bash syn/synth.sh $(BUILD)/synth
+
+# PLACE AND ROUTE, OUTSIDE CI
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)
