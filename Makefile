@@ -10,7 +10,7 @@ UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv
 COVERAGE_DATA = $(abspath $(BUILD)/coverage/data)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage mutants formal model synth soak clean
+.PHONY: all ci lint elab test coverage mutants formal model synth pnr soak clean
 
 all: ci
 
@@ -96,6 +96,10 @@ soak:
 	done; \
 	echo "soak: $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# PLACE AND ROUTE, OUTSIDE CI
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)
