@@ -176,12 +176,22 @@ endtask
 // Aims at a recall of L accepted in the cycle a held miss to L's set chooses
 // L's way. Seven ways wait on held fills and L has a short queue, so the
 // miss waits for L's last pass. The recall follows the miss's acceptance at
-// a growing distance, and the new line's ReadUnique stands for the victim
-// choice. An armed watch on L sees only failing compares after it, so the
-// recall is the first thing to wake it. Victim choice must pass over a way
-// with an accepted recall, so the wake says RECALL and L leaves once.
+// a growing distance. An armed watch on L sees only failing compares after
+// it, so the recall or the eviction is the first thing to wake it.
+//
+// The choice is not seen at the ports. The new line's ReadUnique is queued
+// in the cycle of the choice, and here lrq is always ready and no other
+// ReadUnique waits, so it is accepted at most ChoiceLead cycles after the
+// choice. A recall accepted more than ChoiceLead cycles before that
+// ReadUnique came before the choice and must wake with RECALL. One accepted
+// no earlier than the ReadUnique came after it and must wake with EVICT.
+// Between the two either reason is right.
 task test_recall_meets_victim_choice();
+  localparam longint ChoiceLead = 4;
   int close_calls = 0;
+  int before_choice = 0;
+  int in_window = 0;
+  int after_choice = 0;
   int extra_writebacks = 0;
   int wrong_wakes = 0;
   string first_wrong = "";
@@ -200,6 +210,7 @@ task test_recall_meets_victim_choice();
     longint accepted;
     int writebacks;
     bit held;
+    bit allowed;
     void'(send(random_op(resident, 0)));
     settle();
     read_word(addr_of(resident, 56), value);
@@ -227,8 +238,12 @@ task test_recall_meets_victim_choice();
     for (int i = 0; i < 50; i++) step_watching(fresh, read_at);
     foreach (filling[k]) env.llc.release_fill(env.cycle, filling[k]);
     for (int i = 0; env.recall.open.exists(resident); i++) begin
-      step();
+      step_watching(fresh, read_at);
       if (i > 4000) fail($sformatf("round %0d: recall never answered", round));
+    end
+    for (int i = 0; read_at < 0; i++) begin
+      step_watching(fresh, read_at);
+      if (i > 4000) fail($sformatf("round %0d: no ReadUnique of the new line", round));
     end
     writebacks = env.llc.writebacks(resident) - writebacks;
     settle();
@@ -241,19 +256,41 @@ task test_recall_meets_victim_choice();
                           ));
     if (writebacks != 1) extra_writebacks++;
     wakes = count_wakes(armed, reason, wake_cycle);
-    if (wakes != 1 || reason != ZAM_WAKE_RECALL) begin
+    if (read_at - accepted > ChoiceLead) begin
+      before_choice++;
+      allowed = reason == ZAM_WAKE_RECALL;
+    end else if (accepted >= read_at) begin
+      after_choice++;
+      allowed = reason == ZAM_WAKE_EVICT;
+    end else begin
+      in_window++;
+      allowed = reason == ZAM_WAKE_RECALL || reason == ZAM_WAKE_EVICT;
+    end
+    if (wakes != 1 || !allowed) begin
       if (wrong_wakes == 0)
         first_wrong = $sformatf(
-            "first in round %0d: %0d wakes, last reason %0d", round, wakes, reason
+            "first in round %0d: %0d wakes, last reason %0d, recall accepted in cycle %0d, ReadUnique in %0d",
+            round,
+            wakes,
+            reason,
+            accepted,
+            read_at
         );
       wrong_wakes++;
     end
   end
   expect_true(close_calls > 0,
               "case not covered: no recall within two cycles of the victim choice");
+  $display("recall before the choice in %0d rounds, in the race window in %0d, after it in %0d",
+           before_choice, in_window, after_choice);
   finish(extra_writebacks == 0 && wrong_wakes == 0, $sformatf(
-         "20 recalls, %0d within two cycles of the victim choice", close_calls), $sformatf(
-         "%0d of 20 recalled lines not written back exactly once, %0d of 20 watchers not woken exactly once with RECALL (%s)",
+         "20 recalls, %0d within two cycles of the victim choice (%0d before, %0d in the window, %0d after)",
+         close_calls,
+         before_choice,
+         in_window,
+         after_choice
+         ), $sformatf(
+         "%0d of 20 recalled lines not written back exactly once, %0d of 20 watchers not woken exactly once with the reason their order demands (%s)",
          extra_writebacks,
          wrong_wakes,
          first_wrong
