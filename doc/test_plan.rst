@@ -104,6 +104,10 @@ Directed and throughput tests
      - streams of FP ops on one word in each format
      - model only (bit-exact results)
      - U1, C3
+   * - ``merged_minmax_compare``
+     - runs of one to four SMAX, SMIN, UMAX and UMIN ops at every size, and of one to four AtomicCompares with equal compare values at 8, 16, 32 and 64 bits, each run closed by an op of another class, from 64 requesters on one word
+     - ``PERF_MERGED`` moves for every kind and compare size
+     - U1
    * - ``merged_group_backpressure``
      - merged groups of every class with response ready dropping after each response
      - ``PERF_MERGED`` moves
@@ -186,7 +190,7 @@ Line, victim and recall tests
      - U4
    * - ``recall_meets_victim_choice``
      - recall in the cycle a miss chooses the line's way, with an armed watch on the line
-     - the line is written back exactly once, the watcher gets exactly one wake with reason RECALL
+     - the line is written back exactly once and the watcher gets exactly one wake. The reason must be RECALL when the recall was accepted more than 4 cycles before the new line's ReadUnique, and EVICT when it was accepted in or after that cycle. Either is accepted in between. The split of rounds is printed.
      - U4, C2
    * - ``append_in_recall_readout_cycle``
      - an op reaching the append stage as the recall readout frees the way
@@ -248,6 +252,10 @@ Barrier and wait tests
      - recall of a line with an armed watch
      - exactly one wake, reason RECALL
      - U5
+   * - ``wake_behind_store_wakes``
+     - 112 watchers of eight lines woken by stores while a watched line of another set is recalled or evicted in the middle of the stream, with event ready high in 50 % to 100 % of the cycles
+     - every watcher woken exactly once, WRITE for the stored lines, RECALL or EVICT for the other line, and in at least one round that wake leaves before the last store wake
+     - U5, C2
 
 Error, register and reset tests
 -------------------------------
@@ -267,6 +275,10 @@ Error, register and reset tests
    * - ``poison_errlog``
      - two poisoned lines
      - log, ``ERRLOG_OVERFLOW``, interrupt, ``ERRLOG_CLEAR``
+     - U6
+   * - ``poison_fill_pairs``
+     - 48 pairs of fills with poisoned last beats arriving on both lanes in the same cycle, in bursts of up to 16 pairs
+     - POISON for every op, ``ERRLOG_OVERFLOW`` counts every poisoned fill after the logged one, log holds a line of the first pair, interrupt status
      - U6
    * - ``ecc_single``
      - single-bit injections at data and check bits, one read only by an eviction
@@ -295,6 +307,10 @@ Error, register and reset tests
    * - ``apb_registers``
      - reset values, PSLVERR cases, byte strobes, ``MERGE_EN``, counters, ``STATUS``
      - register values against the register map
+     - U6
+   * - ``apb_unaligned_strobes``
+     - accesses at offsets 1 to 3 above five registers, partial strobes on ``ECC_INJECT``, ``CTRL``, ``IRQ_ENABLE`` and ``BARRIER_CLEAR``
+     - PSLVERR with zero data and no write at unaligned offsets, unwritten bytes unchanged, a clear without ``GO`` or without the ID byte acts as the register map says
      - U6
    * - ``perf_counters``
      - random traffic with recalls, wakes, releases and refused requests

@@ -417,6 +417,7 @@ class zam_tb_tests;
   `include "zam_tb_tests_later.svh"
   `include "zam_tb_tests_recall.svh"
   `include "zam_tb_tests_use.svh"
+  `include "zam_tb_tests_cover.svh"
 
   task run_test(string name);
     int value;
@@ -483,6 +484,10 @@ class zam_tb_tests;
       "barrier_4096": test_barrier_4096();
       "compare128_fail_in_merged_chain": test_compare128_fail_in_merged_chain();
       "bf16_nan_subnormal": test_bf16_nan_subnormal();
+      "poison_fill_pairs": test_poison_fill_pairs();
+      "wake_behind_store_wakes": test_wake_behind_store_wakes();
+      "apb_unaligned_strobes": test_apb_unaligned_strobes();
+      "merged_minmax_compare": test_merged_minmax_compare();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
