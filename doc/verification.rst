@@ -25,7 +25,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. The
 Results
 -------
 
-The figures below were measured by ``make test`` followed by ``dv/coverage/run.sh``, which is the recipe of ``make coverage``, in the two-core run described under CI run time. An earlier run on the same tree gave the same figures. Points are counted per source line and summed over instances and parameter sets, so a point is hit when any testbench reaches it.
+The figures below were measured by ``make test`` followed by ``make coverage`` in one run of ``.ci/run`` on a clean clone. Points are counted per source line and summed over instances and parameter sets, so a point is hit when any testbench reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -35,23 +35,23 @@ The figures below were measured by ``make test`` followed by ``dv/coverage/run.s
      - Lines
      - Branches
    * - lib
-     - 45 / 45, 100.0 %
+     - 47 / 47, 100.0 %
      - 29 / 29, 100.0 %
    * - fp_alu
      - 176 / 176, 100.0 %
      - 55 / 55, 100.0 %
    * - int_alu
-     - 30 / 30, 100.0 %
-     - 16 / 16, 100.0 %
+     - 31 / 31, 100.0 %
+     - 18 / 18, 100.0 %
    * - line_buffer
-     - 296 / 296, 100.0 %
-     - 153 / 154, 99.4 %
+     - 304 / 304, 100.0 %
+     - 157 / 158, 99.4 %
    * - tracker
-     - 299 / 299, 100.0 %
-     - 150 / 150, 100.0 %
+     - 339 / 339, 100.0 %
+     - 166 / 166, 100.0 %
    * - fill_engine
-     - 335 / 335, 100.0 %
-     - 211 / 211, 100.0 %
+     - 361 / 361, 100.0 %
+     - 229 / 229, 100.0 %
    * - ingress
      - 139 / 139, 100.0 %
      - 40 / 40, 100.0 %
@@ -59,48 +59,28 @@ The figures below were measured by ``make test`` followed by ``dv/coverage/run.s
      - 94 / 94, 100.0 %
      - 38 / 38, 100.0 %
    * - csr
-     - 178 / 178, 100.0 %
-     - 51 / 56, 91.1 %
+     - 179 / 179, 100.0 %
+     - 59 / 60, 98.3 %
    * - barrier
-     - 101 / 101, 100.0 %
-     - 42 / 42, 100.0 %
+     - 136 / 136, 100.0 %
+     - 62 / 62, 100.0 %
    * - watch_table
      - 76 / 76, 100.0 %
      - 26 / 26, 100.0 %
    * - recall
-     - 130 / 130, 100.0 %
-     - 65 / 65, 100.0 %
+     - 136 / 136, 100.0 %
+     - 69 / 69, 100.0 %
    * - zam_top
-     - 41 / 43, 95.3 %
-     - 13 / 15, **86.7 %**
+     - 36 / 36, 100.0 %
+     - 16 / 16, 100.0 %
    * - total
-     - 1940 / 1942, 99.9 %
-     - 889 / 897, 99.1 %
+     - 2054 / 2054, 100.0 %
+     - 964 / 966, 99.8 %
 
-``zam_top`` misses the branch target, so ``make coverage`` fails. These are the points that no test reaches, and the stimulus that would reach them:
+Two branch points are not reached:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 34 36
-
-   * - Point
-     - Logic
-     - Stimulus that reaches it
-   * - ``zam_top.sv`` lines 286 to 290
-     - writes into the poison report queue
-     - Poisoned last beats on both fill lanes in the same cycle, or a poisoned fill while an earlier report is still queued. No test returns two poisoned lines at once.
-   * - ``zam_lb_wake.sv`` line 131, else
-     - wake starvation count reaching its limit of 8
-     - A recall or eviction wake held off by store wakes for eight cycles, for example a run of stores to watched lines while a watched line is recalled.
-   * - ``zam_csr.sv`` line 125, else
-     - APB address with ``PADDR[1:0]`` not zero
-     - An APB access at an unaligned address.
-   * - ``zam_csr.sv`` lines 248, 252 and 257, else
-     - ``ECC_INJECT`` and ``BARRIER_CLEAR`` writes with the strobe of a field clear
-     - APB writes to those registers with partial strobes.
-   * - ``zam_csr.sv`` line 316, then
-     - performance counter saturation
-     - A counter reaching 2\ :sup:`32` events, which is out of reach in simulation.
+- ``zam_csr.sv``, the saturation of a performance counter, which needs 2\ :sup:`32` events and is out of reach in simulation.
+- ``zam_lb_wake.sv``, the wake starvation limit. A recall or eviction wake held behind store wakes is sent when the store wakes pause, before the limit of 8 cycles is reached, even in ``wake_behind_store_wakes``. The README lists the wake latency as a known issue.
 
 Cover points
 ------------
@@ -116,7 +96,7 @@ The cover points are covergroups in ``dv/tb/zam_tb_coverage.sv``, instantiated i
      - Sampled
    * - ``request_cg``
      - every opcode and every size, each on a hit and on a miss
-     - when the tracker accepts a request. The hit is the directory lookup of that cycle.
+     - when an op links in the second append stage. The hit is the registered directory lookup of that op.
    * - ``function_cg``
      - every function, on a hit and on a miss
      - as above, for AtomicStore and AtomicLoad
@@ -145,24 +125,7 @@ The cover points are covergroups in ``dv/tb/zam_tb_coverage.sv``, instantiated i
      - every wake reason
      - on each wake event
 
-The top-level tests hit 142 of the 151 bins. One bin is excluded: a recall never finds its line draining, because only a recall of the line drains it and the home node has at most one recall outstanding per line. These eight bins are not hit, so ``make coverage`` fails on them as well:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 56
-
-   * - Bin
-     - Stimulus that reaches it
-   * - ``compare_cg.compare_cx.fails_x_merged_x_narrow``, ``succeeds_x_merged_x_narrow``
-     - Merged compares of up to 64 bits. ``merged_compare`` uses 128-bit compares only, and random compares almost never share a compare value.
-   * - ``merge_cg.class_members_cx.smax_x_three``
-     - Three queued SMAX ops on one word.
-   * - ``merge_cg.class_members_cx.smin_x_two``, ``smin_x_three``, ``smin_x_four``
-     - Two to four queued SMIN ops on one word.
-   * - ``merge_cg.class_members_cx.umax_x_three``, ``umax_x_four``
-     - Three and four queued UMAX ops on one word.
-
-``merged_group_backpressure`` builds its groups mostly from ADD, and the random mixes rarely queue several ops of one max or min kind on a word. A directed test per max or min kind, and one with narrow compares, would close all of them.
+The top-level tests hit 150 of the 151 bins. One bin is excluded: a recall never finds its line draining, because only a recall of the line drains it and the home node has at most one recall outstanding per line. The merge bins of the min and max kinds and the merged compares of 8 to 64 bits are hit by ``merged_minmax_compare``.
 
 Mutants
 =======
