@@ -116,9 +116,9 @@ The protocol models pass in `make model` (672,029 and 2,823,012 states); they we
 | Unit | Cells after layout | Unrouted nets | Router DRC | Setup slack WC (ps) | Hold slack WC (ps) | Setup slack BC (ps) | Hold slack BC (ps) |
 |---|---|---|---|---|---|---|---|
 | `zam_fp_alu` | 15,949 | 0 | 0 | 120.1 | 33.8 | 904.1 | 39.7 |
-| `zam_int_alu` | 7,035 | 0 | 0 | 0.9 | 293.8 | 448.9 | 251.7 |
+| `zam_int_alu` | 15,475 | 0 | 0 | **-57.3** | 296.9 | 427.3 | 253.9 |
 
-The `zam_int_alu` layout ran on the integer ALU before its result select moved into the forwarding path (see `doc/synthesis.rst`), so it is to be repeated.
+`zam_int_alu` has no register, so every path of its unit run goes from an input port to an output port and keeps 40 % of the cycle after both port budgets. It met timing at WC (0.9 ps) before its result select moved into the forwarding path and misses by 57.3 ps after, with three adders in parallel doubling its size. Inside the block its inputs and outputs are registers of the line buffer.
 
 ## Known issues
 
