@@ -127,5 +127,5 @@ The protocol models pass in `make model` (672,029 and 2,823,012 states); they we
 - The pipeline protocol model still makes a recalled way ineligible for victim choice in the recall's acceptance cycle. The RTL makes it ineligible from the next cycle and orders a recall accepted in the cycle of the choice behind the eviction, so that ordering is covered by the fill engine unit test, the recall engine checker and `recall_meets_victim_choice`, but not by the model. `make model` was not rerun after the change.
 - `make formal` proves the barrier, recall and watch-table properties. The tracker order proof (`tracker_order`) is undecided within its 420 s limit and is listed in `dv/formal/known_failures.txt`, and the fill engine proof (no ReadUnique for a held line or a line in the pending-write-back table) is not written.
 - A RECALL or EVICT wake can wait behind a long run of store wakes on the event channel. In `wake_behind_store_wakes` a RECALL wake left about 200 cycles after the recall, because the wake unit's 8-cycle starvation limit is never reached. The specification sets no bound on wake latency, so no test fails on it.
-- Layout (`make pnr`) has run on `zam_fp_alu` and `zam_int_alu` only. The other units, the top-level test on the synthesized netlist and the check that the netlist leaves reset with every control output known from X in Icarus are not done.
+- Layout (`make pnr`) has run on `zam_fp_alu` and `zam_int_alu` only, and `zam_int_alu` misses setup at WC by 57.3 ps in its unit run (port to port, see above), so `make pnr` fails. The other units, the top-level test on the synthesized netlist and the check that the netlist leaves reset with every control output known from X in Icarus are not done.
 - CI_TIME_KNOWN
