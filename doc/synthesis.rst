@@ -117,6 +117,8 @@ The figures are taken before placement, with an ideal clock and no wire load. Ro
 Results
 =======
 
+The figures in this section are of the RTL before the pipelining for the clock target: the two-cycle append stage, the registered issue ready with its split arbiter, the registered reset, the registered wake pick, the two-level barrier release and the victim snapshot. A full-block run of the current RTL (``syn/synth.sh build/synth`` and the hierarchical run) was started and had not finished when this note was written, so no whole-block figure of the current RTL is given here. The unit runs below measure the changed units.
+
 Measured with ``syn/synth.sh build/synth`` on the whole of ``zam_top``, with the recall engine, barrier engine and watch table in. Synthesis took 52 minutes, nearly all of it in abc on one core, and 2.0 GB. The timing run took under two minutes.
 
 .. list-table::
@@ -300,6 +302,43 @@ The changes behind these figures:
 - Barrier release. The 256-wide round-robin arbiter is now two levels of 16, a group arbiter and one member arbiter per group, each with its own pointer. The worst path from the clear input to an arbiter pointer went from 297.5 ps to 561.5 ps of slack. Releases still wait at most as long as before, because a completion is seen by the arbiter in the same cycle as before.
 - Error reports. The line buffer now has one report per word bank, so ``zam_csr`` takes twelve error sources instead of five. The register block counted each kind by indexing the count with the reported kind, which chained one adder per source. It now adds up one match bit per source and kind, which maps to an adder tree. The "before" row of ``zam_csr`` has the old counting with twelve sources.
 
+The tracker, the combiner, the ingress, the response unit and parts of the fill engine were run the same way, each on the RTL of its own change before the units were merged. ``SYNTH_SLANG_ARGS`` is now set in ``syn/config.mk``, so the commands need only ``DESIGN_NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 18 44
+
+   * - Unit
+     - Worst slack (ps)
+     - Register to register (ps)
+     - Worst path class
+   * - ``zam_tracker``
+     - -717.4
+     - 250.3
+     - input to output, from ``dir.state`` to ``merge.read_group`` (both ports carry 30 % budgets)
+   * - ``zam_combiner``
+     - 46.4
+     - 1,144.5
+     - input to output
+   * - ``zam_ingress``
+     - 716.5
+     - n/a
+     - not broken down
+   * - ``zam_response``
+     - 562.2
+     - n/a
+     - not broken down
+   * - ``zam_fill_mshr``
+     - 414.8
+     - 928.6
+     - input to output
+   * - ``zam_fill_victim``
+     - -524.5
+     - 790.7
+     - input to output, from ``req_line_addr_i`` through the live way read and the snapshot set compare to ``grant_o`` and ``victim_line_addr_o``
+
+In the tracker the negative classes all start at ``dir.state``, which inside ``zam_top`` is a flop of the directory. The victim stage's input to output path is a real one inside the block: the request comes from the append-stage flops and the grant feeds the directory, table and MSHR writes, so it remains a known issue.
+
 The forwarding loop runs from the execute result register (``u_rmw.new_q`` of stage 3) back to the same register. In the netlists above it went through the one-hot forward select in ``u_forward``, the 64-bit carry-select add or the compare, and the class select of ``u_int_alu``, so one select deeper than an add and a 2:1 mux. We measured it with an OpenSTA query from those registers to themselves:
 
 .. list-table::
@@ -321,7 +360,7 @@ The forwarding loop runs from the execute result register (``u_rmw.new_q`` of st
 
 The loop RTL did not change between those two runs, so the difference is in how abc mapped it.
 
-In the line buffer the worst path is now the directory lookup, a path from input to output that did not change either and had 48.8 ps of slack in the run before. The worst path between registers runs from the bank macros through the SECDED decode and the readout tag lookup into ``err_o`` (33 cells). The one-per-bank reports and that lookup add about 10,500 cells.
+In the line buffer the worst path is now the directory lookup, a path from input to output that did not change either and had 48.8 ps of slack in the run before. The worst path between registers runs from the bank macros through the SECDED decode and the readout tag lookup into ``err_o`` (33 cells). The one-per-bank reports and that lookup add about 10,500 cells. The lookup was later replaced by the line address that each readout carries from the engine that issues it, so these line buffer figures are of the RTL before that change.
 
 We then took the stage 3 result out of the forward select. ``u_int_alu`` now gets the two result words and the value chosen from the other sources as three separate inputs, computes the add, the compare and the logic result for each of them, and picks the result in one AND-OR level whose selects come from registers. The loop is one 64-bit add and that select. The unit run of ``zam_line_buffer`` with this RTL gave:
 

@@ -134,14 +134,23 @@ The table of record is ``dv/mutants/mutants.tsv``. Each row is a one-line fault:
 
 ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed random source and picks each fault from the operators of ``dv/mutants/operators.py``. Units without rows share a draw of 30 rows by their logic lines, alternating control and datapath. A unit left with fewer than two rows then gets the rest, each of the kind it has fewer of, on a line that has no row yet. Later draws only add rows.
 
-- The integer ALU had one control row (M05) and got one datapath row (M37), so the table now has 36 rows.
-- The tracker unit covers the combiner files as well. Four of its five rows (M12, M14, M15 and M16) are on the combiner.
+- The integer ALU had one control row (M05) and got one datapath row (M37).
+- The tracker unit covers the combiner files as well. Four of its rows (M12, M14, M15 and M16) are on the combiner.
 
-RTL changes move lines. The runner looks for the old text within 40 lines of the recorded line and runs the row there, noting the new line in its report. When the text is not found, or the changed module no longer elaborates, the row is reported as ``line gone`` or ``no build`` and the run fails. Such a row leaves the table, and its id and reason go into ``dv/mutants/removed.tsv``. None has left so far.
+RTL changes move lines. The runner looks for the old text within 40 lines of the recorded line and runs the row there, noting the new line in its report. When the text is not found, or the changed module no longer elaborates, the row is reported as ``line gone`` or ``no build`` and the run fails. Such a row leaves the table, and its id and reason go into ``dv/mutants/removed.tsv``.
 
-A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most two rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``. No row is waived.
+A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most two rows may be waived, each with its reason in ``dv/mutants/waivers.tsv``.
 
-We ran the mutant step on this tree with ``dv/mutants/run.sh`` and three jobs. The unchanged tree passed all 11 tests. The run did not finish in the time we had. The 17 rows that finished (M01 to M10, M12 to M17 and M19) were all killed, and M37, run on its own with the integer ALU rows, was killed too. M10 and M13 were found 9 and 5 lines below their recorded lines. No result is claimed here for the other 18 rows.
+Results
+-------
+
+We ran ``make mutants`` in one run of ``.ci/run`` on a clean clone, four jobs at a time. The unchanged tree passed all 11 tests. Of the 36 rows:
+
+- 29 were killed.
+- Six lines had been rewritten by the pipelining and error-reporting changes (M05, M07, M09, M13, M23 and M37), so those rows left the table with their reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). Their result is given below.
+- M24 (``zam_fill_wb_stage.sv``, the send of a write-back entry gated by the next entry's valid bit) survived. It had been killed before write-back staging began to carry the readout line address. It is waived in ``dv/mutants/waivers.tsv`` until a test catches it or it is shown equivalent, and the README lists it as a known issue.
+
+INT_ALU_MUTANTS
 
 CI run time
 ===========
