@@ -150,7 +150,7 @@ We ran ``make mutants`` in one run of ``.ci/run`` on a clean clone, four jobs at
 - Six lines had been rewritten by the pipelining and error-reporting changes (M05, M07, M09, M13, M23 and M37), so those rows left the table with their reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). Their result is given below.
 - M24 (``zam_fill_wb_stage.sv``, the send of a write-back entry gated by the next entry's valid bit) survived. It had been killed before write-back staging began to carry the readout line address. It is waived in ``dv/mutants/waivers.tsv`` until a test catches it or it is shown equivalent, and the README lists it as a known issue.
 
-INT_ALU_MUTANTS
+We ran the two new rows on their own with ``dv/mutants/run.sh build/mut-int int_alu``. Both were killed by the integer ALU unit test, and the unchanged tree passed it.
 
 CI run time
 ===========

@@ -107,7 +107,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | not measured on this RTL: the full-block run was started and had not finished; -644.6 ps before the pipelining | `make synth` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % and branches 99.8 % in total, every unit at 98.3 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 3 of 5 property groups proved unbounded (k-induction), tracker order undecided, fill engine not written | `make formal` |
-| mutants | every row killed | 29 of 30 run rows killed, 1 waived (M24), 6 rows left the table as their lines were rewritten, 2 rows drawn for the integer ALU | `make mutants` |
+| mutants | every row killed | 31 of 32 rows killed (29 in the CI run, the 2 new integer ALU rows on their own), 1 waived (M24); 6 rows left the table as their lines were rewritten | `make mutants` |
 
 The protocol models pass in `make model` (672,029 and 2,823,012 states); they were not rerun after the victim-choice change described under known issues. `make synth` gives pre-placement figures only (ideal clock, no wires), described in `doc/synthesis.rst`.
 
