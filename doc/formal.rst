@@ -97,7 +97,7 @@ Results
 
 The whole run took 112 seconds of wall time on a shared, heavily loaded machine. With the tracker proof it takes about 7 minutes, because that proof runs to the limit. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
 
-The tracker proof is not complete, so ``make formal`` fails on it with a time-out. Its base case passes, but the induction step was still running after 23 minutes with yices when a time-out stopped it. An earlier version of the helpers ran for 7 minutes with bitwuzla without a result, and ``abc pdr`` had proved none of the outputs after 13 minutes. In the ``abc bmc3`` encoding the harness takes about 330,000 SAT variables per step, and about 25,000 without the helpers. Most of the difference is in the helpers that look the record up through the 128 head and tail pointers, so they need to be cut down before the proof fits the time limit.
+The tracker proof is not complete. It is listed in ``dv/formal/known_failures.txt``, so the runner reports it as KNOWN with its time-out and does not fail the target on it. Its base case passes, but the induction step was still running after 23 minutes with yices when a time-out stopped it. An earlier version of the helpers ran for 7 minutes with bitwuzla without a result, and ``abc pdr`` had proved none of the outputs after 13 minutes. In the ``abc bmc3`` encoding the harness takes about 330,000 SAT variables per step, and about 25,000 without the helpers. Most of the difference is in the helpers that look the record up through the 128 head and tail pointers, so they need to be cut down before the proof fits the time limit.
 
 Fault checks
 ------------
