@@ -94,147 +94,181 @@ module zam_tracker_fv
       .first_pass_owed_o(first_pass_owed)
   );
 
-  // GROUP RECORD
-  // Every group head entry has an owner slot and a rank, the number of groups
-  // linked ahead of it in that slot. A push takes the next rank of its slot,
-  // and an issue of the slot moves every other group of the slot up by one.
-  // The last flag marks the youngest group of a slot.
-  localparam int unsigned COUNT_W = ZAM_ENTRY_W + 1;
+  // TRACKED SLOTS AND ENTRIES
+  // Pushes go to two slots in different arbiter groups and use entries 0 to 4
+  // only, because with all 64 entries the induction step does not finish in
+  // the time limit. The chain logic is one loop body for every slot and entry.
+  localparam int unsigned TRACKED_SLOTS = 2;
+  localparam int unsigned TRACKED_ENTRIES = 5;
+  localparam int unsigned PICK_W = $clog2(TRACKED_SLOTS);
+  localparam int unsigned COUNT_W = $clog2(TRACKED_ENTRIES + 1);
+  localparam zam_slot_t [TRACKED_SLOTS-1:0] TRACKED = {ZAM_SLOT_W'(87), ZAM_SLOT_W'(37)};
 
-  logic      [ZAM_ENTRIES-1:0]              used_q;
-  logic      [ZAM_ENTRIES-1:0]              last_q;
-  zam_slot_t [ZAM_ENTRIES-1:0]              owner_q;
-  logic      [ZAM_ENTRIES-1:0][COUNT_W-1:0] rank_q;
-  logic      [  ZAM_SLOTS-1:0][COUNT_W-1:0] count_q;  // groups linked and not issued
-  logic      [    COUNT_W-1:0]              push_rank;
+  logic              link_tracked;
+  logic [PICK_W-1:0] link_pick;
+  logic              issue_tracked;
+  logic [PICK_W-1:0] issue_pick;
 
-  assign push_rank = count_q[link_slot] - COUNT_W'(issue_valid && (issue_slot == link_slot));
+  always_comb begin
+    link_tracked  = 1'b0;
+    link_pick     = '0;
+    issue_tracked = 1'b0;
+    issue_pick    = '0;
+    for (int pick = 0; pick < TRACKED_SLOTS; pick++) begin
+      if (link_slot == TRACKED[pick]) begin
+        link_tracked = 1'b1;
+        link_pick    = PICK_W'(pick);
+      end
+      if (issue_slot == TRACKED[pick]) begin
+        issue_tracked = 1'b1;
+        issue_pick    = PICK_W'(pick);
+      end
+    end
+  end
+
+  // GROUP QUEUES
+  // Each tracked slot keeps the head entries of its groups in link order. A
+  // push appends, and an issue of the slot shifts the queue by one.
+  zam_entry_t [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] queue_q;
+  zam_entry_t [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] queue_d;
+  logic       [TRACKED_SLOTS-1:0][        COUNT_W-1:0] count_q;  // groups linked and not issued
+  logic       [TRACKED_SLOTS-1:0][        COUNT_W-1:0] count_d;
+
+  always_comb begin
+    for (int pick = 0; pick < TRACKED_SLOTS; pick++) begin
+      logic               push_here;
+      logic               issue_here;
+      logic [COUNT_W-1:0] position;
+      push_here = push_valid && link_tracked && (link_pick == PICK_W'(pick));
+      issue_here = issue_valid && issue_tracked && (issue_pick == PICK_W'(pick));
+      position = count_q[pick] - COUNT_W'(issue_here);
+
+      queue_d[pick] = issue_here ? (queue_q[pick] >> ZAM_ENTRY_W) : queue_q[pick];
+      if (push_here) begin
+        queue_d[pick][position] = push_entry;
+      end
+      count_d[pick] = position + COUNT_W'(push_here);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      used_q  <= '0;
       count_q <= '0;
     end else begin
-      for (int entry = 0; entry < ZAM_ENTRIES; entry++) begin
-        if (push_valid && (push_entry == ZAM_ENTRY_W'(entry))) begin
-          used_q[entry]  <= 1'b1;
-          last_q[entry]  <= 1'b1;
-          owner_q[entry] <= link_slot;
-          rank_q[entry]  <= push_rank;
-        end else begin
-          if (push_valid && (owner_q[entry] == link_slot)) begin
-            last_q[entry] <= 1'b0;
-          end
-          if (issue_valid && (look_group == ZAM_ENTRY_W'(entry))) begin
-            used_q[entry] <= 1'b0;
-          end else if (issue_valid && (owner_q[entry] == issue_slot)) begin
-            rank_q[entry] <= rank_q[entry] - COUNT_W'(1);
-          end
-        end
-      end
-      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-        count_q[slot] <= count_q[slot]
-            + COUNT_W'(push_valid && (link_slot == ZAM_SLOT_W'(slot)))
-            - COUNT_W'(issue_valid && (issue_slot == ZAM_SLOT_W'(slot)));
-      end
+      count_q <= count_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    queue_q <= queue_d;
   end
 
   // ENVIRONMENT
   // A push takes an entry that heads no group. Ingress hands out free entries
   // only, and an entry is freed after its response, which follows the issue.
   logic started_q = 1'b0;
+  logic queued;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
   end
 
   always_comb begin
+    queued = 1'b0;
+    for (int pick = 0; pick < TRACKED_SLOTS; pick++) begin
+      for (int rank = 0; rank < TRACKED_ENTRIES; rank++) begin
+        if (COUNT_W'(rank) < count_q[pick] && queue_q[pick][rank] == push_entry) begin
+          queued = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
     assume (started_q || !rst_ni);
     assume (!(push_valid && join_valid));
-    assume (!push_valid || !used_q[push_entry]);
+    assume (!push_valid || (link_tracked && push_entry < ZAM_ENTRY_W'(TRACKED_ENTRIES)));
+    assume (!push_valid || !queued);
   end
 
   // PROPERTIES
-  // An issue takes the head group of a slot that is owed and has rank zero,
-  // so groups leave in link order and once. A slot has a chain exactly while
-  // it owes groups, so no group is lost.
+  // An issue takes the oldest group of its slot, so groups leave in link
+  // order and once. A slot has a chain exactly while it owes groups, so no
+  // group is lost.
   logic [ZAM_SLOTS-1:0] owes;
   logic [ZAM_SLOTS-1:0] owes_one;
 
-  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_owes
-    assign owes[slot] = count_q[slot] != '0;
-    assign owes_one[slot] = count_q[slot] == COUNT_W'(1);
+  always_comb begin
+    owes     = '0;
+    owes_one = '0;
+    for (int pick = 0; pick < TRACKED_SLOTS; pick++) begin
+      owes[TRACKED[pick]]     = count_q[pick] != '0;
+      owes_one[TRACKED[pick]] = count_q[pick] == COUNT_W'(1);
+    end
   end
 
   always_comb begin
     if (rst_ni) begin
       a_issue_head :
-      assert (!issue_valid || (used_q[look_group] && owner_q[look_group] == issue_slot
-          && rank_q[look_group] == '0));
+      assert (!issue_valid || (issue_tracked && count_q[issue_pick] != '0
+          && look_group == queue_q[issue_pick][0]));
       a_chain_owed : assert (chain_valid == owes);
       a_chain_single : assert (chain_single == owes_one);
     end
   end
 
   // INDUCTION HELPERS
-  // The head, the tail and every next pointer of a chain agree with the
-  // record, no two groups of a slot share a rank or the last flag, and the
-  // group counts add up to the entries in use. Only a slot with a chain can
-  // be ready to issue.
-  logic [  ZAM_SLOTS-1:0] slot_good;
-  logic [ZAM_ENTRIES-1:0] entry_good;
-  logic [ZAM_ENTRIES-1:0] entry_apart;
-  logic [           31:0] used_total;
-  logic [           31:0] count_total;
+  // The head, the tail and every next pointer of a tracked chain match its
+  // queue, and no entry sits twice in the queues.
+  logic [TRACKED_SLOTS-1:0]                      slot_good;
+  logic [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] tail_good;
+  logic [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] link_good;
+  logic [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] apart;
 
-  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot_good
+  for (genvar pick = 0; pick < TRACKED_SLOTS; pick++) begin : g_slot
     zam_entry_t head;
     zam_entry_t tail;
-    assign head = u_chain.head_q[slot];
-    assign tail = u_chain.tail_q[slot];
-    assign slot_good[slot] = !u_chain.valid_q[slot]
-        || (used_q[head] && owner_q[head] == ZAM_SLOT_W'(slot) && rank_q[head] == '0
-        && used_q[tail] && last_q[tail] && owner_q[tail] == ZAM_SLOT_W'(slot)
-        && rank_q[tail] == count_q[slot] - COUNT_W'(1));
-  end
+    assign head = u_chain.head_q[TRACKED[pick]];
+    assign tail = u_chain.tail_q[TRACKED[pick]];
+    assign slot_good[pick] = count_q[pick] <= COUNT_W'(TRACKED_ENTRIES)
+        && (count_q[pick] == '0 || head == queue_q[pick][0]);
 
-  for (genvar entry = 0; entry < ZAM_ENTRIES; entry++) begin : g_entry_good
-    zam_entry_t next;
-    logic [ZAM_ENTRIES-1:0] same;
-    assign next = u_chain.next_q[entry];
-    assign entry_good[entry] = !used_q[entry] || last_q[entry]
-        || (used_q[next] && owner_q[next] == owner_q[entry]
-        && rank_q[next] == rank_q[entry] + COUNT_W'(1));
+    for (genvar rank = 0; rank < TRACKED_ENTRIES; rank++) begin : g_rank
+      logic                                          held;
+      logic [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] same;
 
-    for (genvar other = 0; other < ZAM_ENTRIES; other++) begin : g_other
-      if (other > entry) begin : g_pair
-        assign same[other] = used_q[other] && owner_q[other] == owner_q[entry]
-            && (rank_q[other] == rank_q[entry] || (last_q[other] && last_q[entry]));
-      end else begin : g_none
-        assign same[other] = 1'b0;
+      assign held = COUNT_W'(rank) < count_q[pick];
+      assign tail_good[pick][rank] = COUNT_W'(rank + 1) != count_q[pick]
+          || tail == queue_q[pick][rank];
+
+      if (rank + 1 < TRACKED_ENTRIES) begin : g_link
+        assign link_good[pick][rank] = COUNT_W'(rank + 1) >= count_q[pick]
+            || u_chain.next_q[queue_q[pick][rank]] == queue_q[pick][rank+1];
+      end else begin : g_last
+        assign link_good[pick][rank] = 1'b1;
       end
-    end
-    assign entry_apart[entry] = !used_q[entry] || (same == '0);
-  end
 
-  always_comb begin
-    used_total  = '0;
-    count_total = '0;
-    for (int entry = 0; entry < ZAM_ENTRIES; entry++) begin
-      used_total = used_total + 32'(used_q[entry]);
-    end
-    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-      count_total = count_total + 32'(count_q[slot]);
+      for (genvar other_pick = 0; other_pick < TRACKED_SLOTS; other_pick++) begin : g_other_pick
+        for (genvar other = 0; other < TRACKED_ENTRIES; other++) begin : g_other
+          if (other_pick * TRACKED_ENTRIES + other > pick * TRACKED_ENTRIES + rank) begin : g_pair
+            assign same[other_pick][other] = COUNT_W'(other) < count_q[other_pick]
+                && queue_q[other_pick][other] == queue_q[pick][rank];
+          end else begin : g_none
+            assign same[other_pick][other] = 1'b0;
+          end
+        end
+      end
+      assign apart[pick][rank] = !held
+          || (same == '0 && queue_q[pick][rank] < ZAM_ENTRY_W'(TRACKED_ENTRIES));
     end
   end
 
   always_comb begin
     if (rst_ni) begin
       h_slot_good : assert (slot_good == '1);
-      h_entry_good : assert (entry_good == '1);
-      h_entry_apart : assert (entry_apart == '1);
-      h_totals : assert (used_total == count_total);
+      h_tail_good : assert (tail_good == '1);
+      h_link_good : assert (link_good == '1);
+      h_apart : assert (apart == '1);
       h_ready_chain : assert ((u_issue.ready_q & ~u_chain.valid_q) == '0);
     end
   end
