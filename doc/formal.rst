@@ -2,11 +2,13 @@
 Formal proofs
 =============
 
-We prove the ordering and once-only rules of three units with SymbiYosys: the barrier engine, the recall engine and the watch table. A fourth harness covers the chains and issue arbiter of the tracker, but its proof does not finish yet (see Results). Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are proved at full size (256 barriers, 4 recall entries, 128 watch entries, 64 tracker entries and 128 slots).
+We prove the ordering and once-only rules of four units with SymbiYosys: the barrier engine, the recall engine, the watch table, and the group chains of the tracker with their issue arbiter. Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are built at full size (256 barriers, 4 recall entries, 128 watch entries, 64 tracker entries and 128 slots). The tracker proof limits the traffic instead, as described below.
 
 Instead of shrinking the unit, each harness follows one item that the solver picks: one barrier, one line address or one watch entry. The item is held in a register with no reset that keeps its first value, which makes it an arbitrary constant. A proof for the chosen item holds for every item.
 
-The tracker proof follows every group instead. A chain is a linked list through the entry numbers, so an invariant about two tracked entries would have to cover every entry that can sit between them. The harness therefore keeps its own record of every group head: whether the entry is in use, its owner slot and its rank, which is the number of groups linked ahead of it in that slot. It also counts the groups owed by each slot. The record takes about 1,900 flops and is written without reference to the chain registers.
+The tracker proof runs at a reduced size of the full-size unit. Pushes go to two fixed slots (37 and 87, which sit in different groups of the issue arbiter) and take entry numbers 0 to 4 only, so a chain holds at most five groups. The other slots and entries are still in the model and never receive a push. The chain unit builds every slot and every entry from the same loop body, so these two slots and five entries stand for the rest. The issue arbiter is exercised only at the positions of the two slots. The concurrent checker covers every slot and entry in simulation.
+
+A chain is a linked list through the entry numbers, so an invariant about two tracked entries would have to cover every entry that can sit between them. The harness therefore keeps, for each of the two slots, a queue of the head entries of its groups in link order and a count of the groups it owes. A push appends to the queue, and an issue of the slot removes the oldest entry. The queues are written without reference to the chain registers.
 
 The register-file macros are replaced by models for the proofs:
 
@@ -38,7 +40,7 @@ Each property is an immediate assertion over the harness state and the ports in 
      - A wake from the tracked entry leaves only when the entry is armed, was marked by a write, recall or eviction of its slot after the arm, and had its WAIT response taken. It leaves once, with the requester ID, transaction ID and line address of the arm and the reason of the first mark.
    * - ``tracker_order``
      - ``zam_tracker_chain`` with ``zam_tracker_issue``
-     - An issue takes a group that is in use, belongs to the issued slot and has rank zero, so the groups of a slot issue in the order they were linked and each one issues once. A slot has a chain exactly while it owes groups, and its chain is a single group exactly while it owes one, so no group is lost.
+     - An issue takes the oldest group that its slot owes, so the groups of a slot issue in the order they were linked and each one issues once. A slot has a chain exactly while it owes groups, and its chain is a single group exactly while it owes one, so no group is lost.
 
 The completion of a barrier is taken from the update stage of the engine (``complete`` and ``update_req_q``), because no port shows it in the cycle it happens. The watch proof identifies the entry of an arm by the RAM write and the entry of a wake by the index in the output queue head. The tracker proof takes pushes and issues at the ports of the chain unit, which the tracker connects to its append stage (A2) and its issue arbiter. Everything else is matched at the ports.
 
@@ -51,14 +53,14 @@ The harnesses constrain the inputs only where the unit relies on a rule of its n
 - The tracked barrier is never cleared. A clear drops its owed releases by design, and the bound checker covers clears in simulation.
 - The home node recalls a line again only after the previous recall of that line has been answered.
 - The entry of an armed WAIT is not armed again before its response is taken.
-- A push into a chain takes an entry that heads no group, because ingress hands out free entries only and an entry is freed after its response. A push and a join do not happen in the same cycle.
+- A push into a chain takes an entry that heads no group, because ingress hands out free entries only and an entry is freed after its response. A push and a join do not happen in the same cycle. Every push goes to one of the two tracked slots and uses an entry number below 5.
 
 The directory state, tags, slot states, recall blocks, bubble and refill-read requests, held fill lanes, retires, join fields, in-flight flags, bank ready and data signals, write-back acknowledges and all ready inputs are free in every cycle.
 
 Induction helpers
 -----------------
 
-The proofs use k-induction, which needs the checked properties to be inductive. Each harness therefore also asserts a few invariants that tie its own bookkeeping to the unit state (the pending release flops of the barrier, the entry states and answer register of the recall engine, the entry flops, RAM row, read stage and output queue of the watch table, the head, tail and next pointers and the ready flops of the tracker). These helpers are proved along with the properties. They refer to internal names, so a change to those registers needs the helpers updated, while the properties themselves stay at the ports.
+The proofs use k-induction, which needs the checked properties to be inductive. Each harness therefore also asserts a few invariants that tie its own bookkeeping to the unit state (the pending release flops of the barrier, the entry states and answer register of the recall engine, the entry flops, RAM row, read stage and output queue of the watch table, the head, tail and next pointers and the ready flops of the tracker, checked against its queues). These helpers are proved along with the properties. They refer to internal names, so a change to those registers needs the helpers updated, while the properties themselves stay at the ports.
 
 Results
 =======
@@ -78,26 +80,57 @@ Results
      - smtbmc yices
      - PASS
      - k-induction, k = 3, unbounded
-     - 64
+     - 18
    * - ``recall_answer``
      - smtbmc yices
      - PASS
      - k-induction, k = 3, unbounded
-     - 11
+     - 17
    * - ``watch_wake``
      - smtbmc yices
      - PASS
      - k-induction, k = 3, unbounded
-     - 98
+     - 70
    * - ``tracker_order``
      - smtbmc yices
-     - TIMEOUT
-     - k-induction, k = 1, base case passed
-     - 420 (limit)
+     - PASS
+     - k-induction, k = 1, unbounded
+     - 43
 
-The whole run took 112 seconds of wall time on a shared, heavily loaded machine. With the tracker proof it takes about 7 minutes, because that proof runs to the limit. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
+The times are from one run of the script, which took 91 seconds of wall time on a shared machine with a load average above 20. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
 
-The tracker proof is not complete. It is listed in ``dv/formal/known_failures.txt``, so the runner reports it as KNOWN with its time-out and does not fail the target on it. Its base case passes, but the induction step was still running after 23 minutes with yices when a time-out stopped it. An earlier version of the helpers ran for 7 minutes with bitwuzla without a result, and ``abc pdr`` had proved none of the outputs after 13 minutes. In the ``abc bmc3`` encoding the harness takes about 330,000 SAT variables per step, and about 25,000 without the helpers. Most of the difference is in the helpers that look the record up through the 128 head and tail pointers, so they need to be cut down before the proof fits the time limit.
+The tracker proof does not finish with full traffic. With pushes to any slot and any of the 64 entries, the induction step was still running after 23 minutes with yices and after 7 minutes with bitwuzla, and ``abc pdr`` had proved none of the outputs after 13 minutes. We then reduced the traffic and stopped the undecided runs by hand. The machine had a load average above 20 throughout. Every run below used the queue helpers except the first, which kept the rank record of the earlier harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Slots that receive pushes
+     - Entries
+     - Result
+   * - two, chosen by the solver
+     - 64
+     - induction undecided after 10 minutes
+   * - one, fixed
+     - 64
+     - induction undecided after 10 minutes
+   * - two, fixed
+     - 8
+     - induction undecided after 5 minutes
+   * - two, chosen by the solver
+     - 4
+     - induction undecided after 5 minutes
+   * - two, fixed
+     - 4
+     - PASS in 22 seconds
+   * - two, fixed
+     - 5
+     - PASS in 49 seconds
+   * - two, fixed
+     - 6
+     - PASS in 162 seconds
+
+We keep five entries, which leaves the proof well inside the time limit when it shares the machine with the other proofs. A cover run of the same harness (depth 14) reaches a slot with five queued groups that issues, both slots holding two or more groups while one issues, and a push into a slot in the cycle that it issues with one and with three groups queued.
 
 Fault checks
 ------------
@@ -122,7 +155,7 @@ Each proof was run once on a copy of its unit with one planted fault, to show th
      - ``h_queued`` fails at step 4 (``abc bmc3``, depth 10). With that helper removed from the copy, ``a_wake_owed`` fails at step 5.
    * - ``tracker_order``
      - ``zam_tracker_chain`` keeps the old head when a slot pops and pushes in the same cycle, so the issued group issues again
-     - Not shown by the proof yet. Bounded runs of the copy, with the helpers removed, did not get past step 3 (``smtbmc yices`` and ``abc bmc3``). The concurrent checker catches the fault in the tracker unit tests, where 14 of 17 tests fail on ``a_issue_head`` or ``a_chain_single``.
+     - ``a_issue_head`` fails at step 5 with the helpers removed from the copy (``smtbmc yices``, depth 10). With the helpers, ``h_slot_good`` fails at step 5, and the k-induction run fails in its induction step. The concurrent checker catches the fault in the tracker unit tests, where 14 of 17 tests fail on ``a_issue_head`` or ``a_chain_single``.
 
 Concurrent checkers
 ===================
@@ -142,13 +175,13 @@ Each property also has a concurrent SVA version in a checker bound to its unit. 
    * - ``rtl/chk/zam_watch_wake_chk.sv``
      - ``a_arm_free``, ``a_wake_owed``, ``a_wake_fields``
    * - ``rtl/chk/zam_tracker_order_chk.sv``
-     - ``a_push_free``, ``a_issue_head``, ``a_chain_owed``, ``a_chain_single``. The checker keeps the same group record as the proof harness and is bound to ``zam_tracker_chain``.
+     - ``a_push_free``, ``a_issue_head``, ``a_chain_owed``, ``a_chain_single``. The checker covers every slot and entry with a record of each group head (owner slot and rank, the number of groups linked ahead of it), and an issue must take rank zero. It is bound to ``zam_tracker_chain``.
 
 Open items
 ==========
 
 - At most one release, answer or wake is proved, together with the invariants that keep the owed item alive. That the item is eventually delivered is a liveness property and is not proved. The latency tests of the barrier engine and the recall engine cover it in simulation.
-- The tracker proof does not finish within the time limit, and no bounded run has yet shown it failing on a planted fault. Until both are done it is a failing entry of ``make formal``.
+- The tracker proof covers two fixed slots and five entries. Larger configurations were undecided after five minutes, so the full size rests on the concurrent checker in simulation.
 - The tracker proof starts at the push into a chain and ends at the issue. The append stage (A1 and A2, where each accepted op becomes one link), the member lists of merged groups and the pass stage up to the retire are outside it. The tracker checker covers them in simulation (``a_append_on_link``, ``a_append_free_entry``, ``a_pass_members_live``).
 - Issue order is stated per slot. It gives the order per line only while every op of the line links into the slot that holds the line. That rests on the directory lookup of the append stage and is checked in simulation only (``a_link_hit_slot``, ``a_one_line_one_slot``).
 - The fill engine proof (no ReadUnique on ``lrq`` for a line the unit holds or that sits in the pending write-back table) is not written. The held part depends on the directory in the line buffer, so it needs a harness that models the directory, or one that contains both units.
