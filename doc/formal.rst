@@ -2,11 +2,11 @@
 Formal proofs
 =============
 
-We prove the ordering and once-only rules of four units with SymbiYosys: the barrier engine, the recall engine, the watch table, and the group chains of the tracker with their issue arbiter. Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are built at full size (256 barriers, 4 recall entries, 128 watch entries, 64 tracker entries and 128 slots). The tracker proof limits the traffic instead, as described below.
+We prove the ordering and once-only rules of four units with SymbiYosys: the barrier engine, the recall engine, the watch table, and the group chains of the tracker with their issue arbiter. Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are built at full size (256 barriers, 4 recall entries, 128 watch entries, 64 tracker entries and 128 slots).
 
 Instead of shrinking the unit, each harness follows one item that the solver picks: one barrier, one line address or one watch entry. The item is held in a register with no reset that keeps its first value, which makes it an arbitrary constant. A proof for the chosen item holds for every item.
 
-The tracker proof runs at a reduced size of the full-size unit. Pushes go to two fixed slots (37 and 87, which sit in different groups of the issue arbiter) and take entry numbers 0 to 4 only, so a chain holds at most five groups. The other slots and entries are still in the model and never receive a push. The chain unit builds every slot and every entry from the same loop body, so these two slots and five entries stand for the rest. The issue arbiter is exercised only at the positions of the two slots. The concurrent checker covers every slot and entry in simulation.
+The tracker proof keeps the unit at full size and reduces the traffic instead. Pushes go to two fixed slots (37 and 87, which sit in different groups of the issue arbiter) and take entry numbers 0 to 4 only, so a chain holds at most five groups. The other slots and entries are still in the model and never receive a push. The chain unit builds every slot and every entry from the same loop body, so these two slots and five entries stand for the rest. The issue arbiter is exercised only at the positions of the two slots. The concurrent checker covers every slot and entry in simulation.
 
 A chain is a linked list through the entry numbers, so an invariant about two tracked entries would have to cover every entry that can sit between them. The harness therefore keeps, for each of the two slots, a queue of the head entries of its groups in link order and a count of the groups it owes. A push appends to the queue, and an issue of the slot removes the oldest entry. The queues are written without reference to the chain registers.
 
@@ -129,8 +129,11 @@ The tracker proof does not finish with full traffic. With pushes to any slot and
    * - two, fixed
      - 6
      - PASS in 162 seconds
+   * - three, fixed (two of them in one arbiter group)
+     - 5
+     - PASS in 276 seconds
 
-We keep five entries, which leaves the proof well inside the time limit when it shares the machine with the other proofs. A cover run of the same harness (depth 14) reaches a slot with five queued groups that issues, both slots holding two or more groups while one issues, and a push into a slot in the cycle that it issues with one and with three groups queued.
+We keep two slots and five entries, which leaves the proof well inside the time limit when it shares the machine with the other proofs. A cover run of the same harness (depth 14) reaches a slot with five queued groups that issues, both slots holding two or more groups while one issues, and a push into a slot in the cycle that it issues with one and with three groups queued.
 
 Fault checks
 ------------
