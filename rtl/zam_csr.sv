@@ -109,6 +109,7 @@ module zam_csr
 
   // PERFORMANCE EVENTS
   logic      [    PERF_INC_W-1:0] perf_inc        [PERF_COUNTERS];
+  zam_perf_t [  PERF_SOURCES-1:0] perf_event_q;
   logic                           perf_clear;
 
   // BUS
@@ -372,12 +373,22 @@ module zam_csr
   // over every source.
   assign perf_clear = write && (select_q == REG_PERF_CLEAR) && pstrb_i[0] && pwdata_i[0];
 
+  // The events are registered first, because some of them end deep cones in
+  // the tracker and the fill engine. A counter moves one cycle after its event.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      perf_event_q <= '0;
+    end else begin
+      perf_event_q <= perf_i;
+    end
+  end
+
   always_comb begin
     for (int counter = 0; counter < PERF_COUNTERS; counter++) begin
       perf_inc[counter] = '0;
       for (int source = 0; source < PERF_SOURCES; source++) begin
         perf_inc[counter] = perf_inc[counter]
-            + PERF_INC_W'(perf_i[source][PERF_COUNTERS-1-counter]);
+            + PERF_INC_W'(perf_event_q[source][PERF_COUNTERS-1-counter]);
       end
     end
   end
