@@ -655,7 +655,7 @@ The APB4 slave has zero wait states. The one exception is an access whose setup 
      - 0x0
      - cycles a new line waited because every way of its set was busy or the write-back table was full
 
-Performance counters wrap at 2\ :sup:`32`.
+Performance counters wrap at 2\ :sup:`32`. A counter moves one cycle after the event it counts.
 
 ECC injection flips bit ``BIT`` (and, with ``DOUBLE``, also bit ``BIT`` + 1 modulo 72) of the 72-bit code word in the next bank write of the read-modify-write pipeline. Every pass with status OK writes its word back at the write stage, whatever its operation, so the flip lands in the word of the next such pass (for a merged group, the group's word after the whole group). Fills and readouts never carry it. Tests arm the injection while the unit is idle, so the carrier is known. Bits 63:0 are data and 71:64 check bits. ``ARM`` reads as 1 until that write has happened. The next read of the word then sees a single-bit error (corrected) or a double-bit error.
 
