@@ -226,7 +226,7 @@ Only the busy bits and the busy states are read live, selected by the set of the
 Recall
 ------
 
-The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. The model lets a recall make its way ineligible for victim choice in its acceptance cycle. The RTL makes the way ineligible from the next cycle until the recall has drained and released it, and a choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage). Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The readout decides on a refill from the ops already linked to the slot. When it releases the slot without a refill, an op that hit the slot and sits in the second append stage does not link, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
+The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. Victim choice skips the way from the cycle after the recall's acceptance until the recall has drained and released it. A choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage), and the model orders it the same way. Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The readout decides on a refill from the ops already linked to the slot. When it releases the slot without a refill, an op that hit the slot and sits in the second append stage does not link, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
 
 A recall of a held line blocks issue for the slot unless its first pass is owed, waits for the passes in flight to leave the write stage, reads all eight banks in one bubble cycle, writes the line back from its own staging with priority on the write lanes, and answers after the acknowledge. A remaining chain goes back to need-fill and reacquires after the response.
 

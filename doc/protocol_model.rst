@@ -75,6 +75,8 @@ ones, so the model covers every pLRU and arbiter policy.
 - Append stage: lookup, victim choice among ways that are not busy, the
   victim's address into the table at once, and a hold of the op when no way
   is free or the table has no entry for a victim. A held op stops arrivals.
+  A recall accepted in the cycle of a victim choice is looked up after that
+  choice, as the RTL lookup two cycles later would be.
 - Issue: one group per cycle from the ready slots. A slot whose first pass
   is owed wins. A recall blocks the slot unless its first pass is owed.
 - RMW pipeline: bank read, execute and write stages, a per-slot count of
@@ -142,6 +144,11 @@ Both models check the following properties, except where noted.
   that cannot finish ends in such a state.
 - Progress: every acquisition completes at least one pass before its
   write-back. This is asserted at the recall readout and at victim choice.
+- Recall order (pipeline model): a draining recall always finds its own line
+  in its way and no write-back of that line pending, and a recall that waits
+  for an acknowledge always has a write-back of its line still to come. A
+  victim choice in the acceptance cycle of a recall therefore has to count
+  as an eviction ahead of the recall.
 
 Covers check that the models reach the cases they are there for: a recall in
 the cycle after the last fill beat, a recall of a staged fill, a recall with
@@ -149,14 +156,16 @@ passes in flight, a recall that crosses a write-back, a recall that hits the
 table before the victim readout, a recall while the unit's ReadUnique waits on
 ``lrq`` or is filling, a second recall against one waiting chain, an op
 appended in the recall readout cycle, an acknowledge in the cycle of recall
+acceptance, a victim choice of the recalled way in the cycle of recall
 acceptance, and a held append stage. A cover that is not hit fails the run.
 
 Results
 -------
 
 Measured by ``dv/protocol/run.sh`` with rumur 2025.02.02 on an 8-thread
-machine. The run times vary between runs of the same model on the same
-machine, up to 34 s for the message model and 143 s for the pipeline model.
+machine that other jobs kept loaded (load average near 20), so the times are
+well above those of an idle machine. The pipeline model stays within the
+script's limit of 300 s, but with little margin on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -169,15 +178,15 @@ machine, up to 34 s for the message model and 143 s for the pipeline model.
    * - message
      - 672,029
      - 2,805,223
-     - 19 s
+     - 67 s
      - no error, all covers hit
    * - pipeline
-     - 2,823,012
-     - 7,737,900
-     - 54 s
+     - 2,841,528
+     - 7,789,872
+     - 197 s
      - no error, all covers hit
 
-The whole script, with the eleven switch runs, took 2 min 27 s.
+The whole script, with the eleven switch runs, took 10 min 52 s.
 
 What the models leave out
 -------------------------
@@ -237,13 +246,12 @@ interface specification.
    recall handshake counts as issued before the recall (rule 2).
 7. An acknowledge of L in the cycle a recall of L is accepted completes that
    recall: it is answered "written back".
-8. A recall accepted in a cycle makes the way it drains busy for victim
-   choice in that same cycle. The RTL keeps the way out of victim choice
-   from the cycle after the acceptance until the response handshake. A
-   choice in the acceptance cycle is ordered ahead of the recall, because
-   the recall lookup runs two cycles later and finds the victim in the
-   pending-write-back table. The model does not contain that ordering, so
-   it does not cover this case.
+8. Victim choice never takes the way of a recall accepted in an earlier
+   cycle, until the response handshake. A choice in the acceptance cycle is
+   ordered ahead of the recall: the victim's address is in the
+   pending-write-back table when the recall lookup runs, so the recall is
+   answered "written back" after the victim's acknowledge and the watchers
+   get EVICT.
 9. An op appended to a slot in the cycle of the slot's recall readout stays
    in the chain, and the slot goes back to need-fill.
 10. The first-pass-owed bit is set when the last fill beat is accepted and
@@ -361,11 +369,11 @@ Each row names the directed top-level test that must cover the case.
      - Recall of L with an empty chain, and a request on L timed to reach
        the append stage in the readout cycle. The request completes after
        reacquire.
-   * - ``RECALL_BUSIES_WAY``
+   * - ``CHOICE_BEFORE_RECALL``
      - pipeline
      - A recall of L is accepted in the cycle a held miss chooses L's way as
-       victim, and the recall drains the way that now belongs to the new
-       line.
+       victim, keeps the lookup result from the start of the cycle, and
+       drains the way that now belongs to the new line.
      - ``recall_meets_victim_choice``
      - Set full with a miss held at the append stage, recall of L presented
        in the cycle L's way becomes free. Check the recall response, both
@@ -374,7 +382,8 @@ Each row names the directed top-level test that must cover the case.
      - pipeline
      - A recall of V waits on ``rcq`` while the recall entries are full and
        is accepted in the cycle V's acknowledge arrives. The entry waits for
-       an acknowledge that has passed (deadlock).
+       an acknowledge that has passed, which the recall order invariant
+       reports (or, without it, a deadlock).
      - ``recall_meets_ack``
      - Fill the recall entries with recalls waiting on acknowledges, queue a
        recall of an evicted line V, and time V's acknowledge to the cycle an

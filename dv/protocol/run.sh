@@ -100,8 +100,8 @@ check pipe_passes_make_way_busy "$pipe" stuttering PASSES_MAKE_WAY_BUSY 'write-b
 check pipe_fill_waits_for_readout "$pipe" stuttering FILL_WAITS_FOR_READOUT 'write-back carries stale or foreign data'
 check pipe_victim_enters_table "$pipe" stuttering VICTIM_ENTERS_TABLE 'unexpected ReadUnique|not present while the home node sees the unit holding the line'
 check pipe_readout_sees_append "$pipe" stuttering READOUT_SEES_APPEND '^deadlock$'
-check pipe_recall_busies_way "$pipe" stuttering RECALL_BUSIES_WAY 'acquisition ended without a pass'
-check pipe_ack_sees_new_recall "$pipe" stuttering ACK_SEES_NEW_RECALL '^deadlock$'
+check pipe_choice_before_recall "$pipe" stuttering CHOICE_BEFORE_RECALL 'invariant "a draining recall holds its line" failed'
+check pipe_ack_sees_new_recall "$pipe" stuttering ACK_SEES_NEW_RECALL 'invariant "a waiting recall has a write-back to come" failed|^deadlock$'
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -17,7 +17,7 @@ const
   FILL_WAITS_FOR_READOUT: true; -- fill words wait for the victim readout
   VICTIM_ENTERS_TABLE: true;    -- victim address enters the table at choice, not at readout
   READOUT_SEES_APPEND: true;    -- an op appended in the readout cycle stays in the chain
-  RECALL_BUSIES_WAY: true;      -- a recall accepted in a cycle keeps victim choice off its way
+  CHOICE_BEFORE_RECALL: true;   -- a victim choice in a recall's acceptance cycle evicts first
   ACK_SEES_NEW_RECALL: true;    -- an acknowledge completes a recall accepted in its cycle
 
   -- Pipeline stages from issue: bank read, execute, write.
@@ -379,20 +379,6 @@ begin
   return Ready(iw) & (!anyOwed | slot[iw].firstOwed);
 end;
 
--- The recall presented this cycle and the way it would drain.
-function RecallNow(h: HomeEvent; var l: LineId): boolean;
-begin
-  if h >= HOME_RECALL & h < HOME_RESPONSE then
-    l := h - HOME_RECALL;
-    return FreeEntry();
-  end;
-  if rcqValid & FreeEntry() then
-    l := rcqLine;
-    return true;
-  end;
-  return false;
-end;
-
 function DrainWay(l: LineId; var w: WayId): boolean;
 begin
   if table[l] != TableFree then
@@ -404,27 +390,8 @@ begin
   return Holds(w, l);
 end;
 
--- A recall accepted in a cycle makes its way busy for victim choice in the
--- same cycle.
-function Choosable(w: WayId; h: HomeEvent): boolean;
-var l: LineId;
-var v: WayId;
-begin
-  if Busy(w) then
-    return false;
-  end;
-  if RECALL_BUSIES_WAY & RecallNow(h, l) then
-    if DrainWay(l, v) then
-      if v = w then
-        return false;
-      end;
-    end;
-  end;
-  return true;
-end;
-
 -- The op at the append stage misses and finds a way it may take.
-function Allocates(h: HomeEvent; p: PortEvent; var w: WayId): boolean;
+function Allocates(p: PortEvent; var w: WayId): boolean;
 var l: LineId;
 var v: WayId;
 var found: boolean;
@@ -441,7 +408,7 @@ begin
   end;
   found := false;
   for x: WayId do
-    if !found & Choosable(x, h) then
+    if !found & !Busy(x) then
       found := true;
       w := x;
     end;
@@ -453,13 +420,13 @@ begin
 end;
 
 -- vw names the way victim choice takes.
-function VictimLegal(vw: WayId; h: HomeEvent; p: PortEvent): boolean;
+function VictimLegal(vw: WayId; p: PortEvent): boolean;
 var w: WayId;
 begin
-  if !Allocates(h, p, w) then
+  if !Allocates(p, w) then
     return vw = 0;
   end;
-  return Choosable(vw, h);
+  return !Busy(vw);
 end;
 
 -- HELPERS
@@ -565,7 +532,7 @@ end;
 
 ruleset p: PortEvent; iw: WayId; vw: WayId do
 rule "cycle"
-  PortLegal(p) & IssueLegal(iw) & VictimLegal(vw, homeEvent, p)
+  PortLegal(p) & IssueLegal(iw) & VictimLegal(vw, p)
 ==>
 var
   h: HomeEvent;
@@ -679,7 +646,7 @@ begin
   allocate := false;
   if appendValid then
     hit := Lookup(appendLine, hitWay);
-    if !hit & Allocates(h, p, w) then
+    if !hit & Allocates(p, w) then
       allocate := slot[vw].state != SlotValid
                   | VictimEntries() < PENDING_WRITE_BACKS - RECALL_ENTRIES;
     end;
@@ -807,20 +774,6 @@ begin
     end;
   end;
 
-  -- NEW RECALL ENTRY
-  if acceptRecall then
-    recall[newEntry].valid := true;
-    recall[newEntry].line := rcqLine;
-    recall[newEntry].state := newState;
-    if newState = RecallDrain then
-      recall[newEntry].way := newWay;
-    elsif newState = RecallRespond then
-      recall[newEntry].status := NotPresent;
-    end;
-    rcqValid := false;
-    undefine rcqLine;
-  end;
-
   -- APPEND
   if appendValid then
     if hit then
@@ -837,6 +790,23 @@ begin
         if VICTIM_ENTERS_TABLE then
           table[l] := TableVictim;
         end;
+
+        -- The RTL runs the recall lookup two cycles later, so it sees this
+        -- choice. The table is checked first, and the way no longer holds
+        -- the line.
+        if acceptRecall & newState = RecallDrain then
+          if newWay = vw then
+            cover "victim choice in the cycle of recall acceptance" true;
+            if CHOICE_BEFORE_RECALL then
+              undefine newWay;
+              if table[l] != TableFree then
+                newState := RecallWaitAck;
+              else
+                newState := RecallRespond;
+              end;
+            end;
+          end;
+        end;
       else
         ClearWord(slot[vw].bank);
       end;
@@ -852,6 +822,20 @@ begin
       held := true;
       heldLine := appendLine;
     end;
+  end;
+
+  -- NEW RECALL ENTRY
+  if acceptRecall then
+    recall[newEntry].valid := true;
+    recall[newEntry].line := rcqLine;
+    recall[newEntry].state := newState;
+    if newState = RecallDrain then
+      recall[newEntry].way := newWay;
+    elsif newState = RecallRespond then
+      recall[newEntry].status := NotPresent;
+    end;
+    rcqValid := false;
+    undefine rcqLine;
   end;
 
   -- READUNIQUE
@@ -1016,6 +1000,21 @@ invariant "home node knows the holder"
     (UnitHolds(l) | home[l].writeBack
      | exists w: WayId do slot[w].victimOut & slot[w].victim = l end)
     -> home[l].dir = DirUnit
+  end;
+
+-- A victim choice in the acceptance cycle of a recall is ordered ahead of
+-- it, so a draining recall always finds its own line in its way, and a
+-- recall that waits for an acknowledge has a write-back of its line to come.
+invariant "a draining recall holds its line"
+  forall e: EntryId do
+    (recall[e].valid & recall[e].state = RecallDrain)
+    -> (Holds(recall[e].way, recall[e].line) & table[recall[e].line] = TableFree)
+  end;
+
+invariant "a waiting recall has a write-back to come"
+  forall e: EntryId do
+    (recall[e].valid & recall[e].state = RecallWaitAck)
+    -> table[recall[e].line] != TableFree
   end;
 
 -- Without the count of passes there is nothing to assert.
