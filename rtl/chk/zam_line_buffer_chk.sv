@@ -63,6 +63,7 @@ module zam_line_buffer_chk
     input zam_wake_reason_e                 wake_reason_i,
     input logic             [ZAM_SLOTS-1:0] wake_pending_i,
     input logic             [ZAM_SLOTS-1:0] wake_recall_i,
+    input logic                             wake_starve_i,
 
     // CONTROL AND REPORTS
     input logic inject_valid_i,
@@ -324,6 +325,26 @@ module zam_line_buffer_chk
   assert property (wake_valid_i && wake_reason_i == ZAM_WAKE_WRITE
                    |-> write_stage_valid && wake_slot_i == write_stage_pass.slot);
 
+  // WAKE STARVATION
+  // The bubble asked for at the limit leaves issue a cycle later, reaches the
+  // write stage ZAM_STAGE_WRITE + 2 cycles after that, and the tracker may
+  // take it one cycle late. The leave wake goes out in that hole.
+  localparam int unsigned STARVE_SPAN = ZAM_STAGE_WRITE + 5;
+  localparam int unsigned SPAN_W = $clog2(STARVE_SPAN + 1);
+
+  logic [SPAN_W-1:0] starve_cycles_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !wake_starve_i) begin
+      starve_cycles_q <= '0;
+    end else if (starve_cycles_q != SPAN_W'(STARVE_SPAN)) begin
+      starve_cycles_q <= starve_cycles_q + SPAN_W'(1);
+    end
+  end
+
+  a_starved_wake_leaves :
+  assert property (wake_starve_i |-> starve_cycles_q < SPAN_W'(STARVE_SPAN));
+
   // ECC REPORTS
   // Every error found in a cycle gets a report in the next, whatever read it.
   localparam int unsigned ERR_COUNT_W = $clog2(ZAM_WORDS + 1);
@@ -444,6 +465,7 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .wake_reason_i          (watch.wake_reason),
     .wake_pending_i         (u_wake.pending_q),
     .wake_recall_i          (u_wake.recall_q),
+    .wake_starve_i          (wake_starve),
     .inject_valid_i         (ctrl_i.inject_valid),
     .inject_done_i          (inject_done_o),
     .bank_readout_i         (u_bank_sched.engine_rd_q | u_bank_sched.recall_rd_q),

@@ -6,6 +6,9 @@ module tb_line_buffer;
   localparam int READ_WAIT_LIMIT = 20;
   localparam int RECALL_WAIT_LIMIT = 5;
   localparam int WAKE_WAIT_LIMIT = 30;
+  // Registered slot choice, starvation limit, bubble request, bubble to the
+  // write stage, and one cycle for a tracker that takes the bubble late.
+  localparam int WAKE_STARVE_BOUND = 1 + ZAM_STARVE_LIMIT + 1 + (ZAM_STAGE_WRITE + 2) + 1;
 
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
@@ -323,13 +326,16 @@ module tb_line_buffer;
   endtask
 
   // PASS GENERATION
-  int issue_mode;  // 0 none, 1 random, 2 hot word
+  int issue_mode;  // 0 none, 1 random, 2 hot word, 3 store stream
   int issue_percent;
   int hot_slot;
   int hot_word;
   int hot_add_percent;
   int local_percent;
   int local_slots[$];
+  int stream_slots[$];
+  int stream_next;
+  int max_leave_wait;
   bit scripted_valid;
   zam_pass_t scripted;
   bit bubble_history[3];
@@ -513,6 +519,11 @@ module tb_line_buffer;
           op = make_pass(hot_slot, hot_word, random_class(1'b0), random_bytes());
         end
         issue = 1'b1;
+      end else if (issue_mode == 3 && stream_next < stream_slots.size()
+                 && issuable(stream_slots[stream_next])) begin
+        op = make_pass(stream_slots[stream_next], stream_next % ZAM_WORDS, ZAM_CL_ADD, 8);
+        issue = 1'b1;
+        stream_next++;
       end else if (issue_mode == 1) begin
         int slot;
         slot = pick_random_slot();
@@ -1064,6 +1075,7 @@ module tb_line_buffer;
       end else if (m_in_flight[slot] != 0) begin
         fail($sformatf("leave wake on slot %0d with passes in flight", slot));
       end
+      if (m_pending_age[slot] > max_leave_wait) max_leave_wait = m_pending_age[slot];
       m_pending[slot] = 1'b0;
       m_watched[slot] = 1'b0;
     end
@@ -1753,6 +1765,62 @@ module tb_line_buffer;
     end
   endtask
 
+  // A watched slot is evicted or recalled while 40 other watched slots take a
+  // store each in consecutive cycles. The stores rotate over the banks so that
+  // the victim readout finds free ports. An eviction then gets no write-stage
+  // hole until its wake reaches the starvation limit. A recall reads out in a
+  // bubble of its own, which usually lets its wake out earlier.
+  task automatic wake_starvation_test();
+    for (int trial = 0; trial < 4; trial++) begin
+      int target;
+      zam_pass_t op;
+      target = find_valid_slot(-1);
+      stream_slots.delete();
+      stream_next = 0;
+      for (int slot = 0; slot < ZAM_SLOTS && stream_slots.size() < 40; slot++) begin
+        if (slot != target && m_state[slot] == ZAM_SLOT_VALID && !m_job[slot]
+            && m_poison[slot] == '0 && issuable(slot)) begin
+          stream_slots.push_back(slot);
+        end
+      end
+      if (stream_slots.size() < 2 * ZAM_STARVE_LIMIT) begin
+        fail($sformatf("only %0d valid slots for the store stream", stream_slots.size()));
+      end
+
+      // The watch table model refuses an arm now and then, so refused ones
+      // are sent again.
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        int unarmed[$];
+        unarmed = stream_slots.find(slot) with (!m_watched[slot]);
+        if (!m_watched[target]) unarmed.push_back(target);
+        foreach (unarmed[index]) begin
+          op = make_pass(unarmed[index], 0, ZAM_CL_WAIT, 8);
+          op.compare = {64'd0, m_mem[unarmed[index]][0]};
+          run_scripted(op);
+        end
+        idle(LATENCY + 2);
+      end
+      foreach (stream_slots[index]) begin
+        if (!m_watched[stream_slots[index]]) fail("stream slot not armed");
+      end
+      if (!m_watched[target]) fail("target slot not armed");
+
+      // Stores and the competing leave wake
+      issue_mode = 3;
+      issue_percent = 100;
+      if (trial % 2 == 0) begin
+        idle(2);
+        start_fill(target, 1'b0);
+      end else begin
+        idle(LATENCY + 1);
+        start_recall(target, 1'b1);
+      end
+      idle(80);
+      issue_mode = 0;
+      drain(500);
+    end
+  endtask
+
   // One hot word at full rate while fills and readouts wait for its bank.
   task automatic competition_test(int cycles);
     hot_slot = find_valid_slot(-1);
@@ -1892,6 +1960,16 @@ module tb_line_buffer;
 
     begin_phase("watch arm and wakes");
     watch_tests();
+    end_phase();
+
+    begin_phase("leave wake behind store wakes");
+    max_leave_wait = 0;
+    wake_starvation_test();
+    $display("  longest leave wake wait: %0d cycles", max_leave_wait);
+    if (max_leave_wait <= ZAM_STARVE_LIMIT) fail("leave wake never reached the starvation limit");
+    if (max_leave_wait > WAKE_STARVE_BOUND) begin
+      fail($sformatf("leave wake waited %0d cycles, bound %0d", max_leave_wait, WAKE_STARVE_BOUND));
+    end
     end_phase();
 
     begin_phase("ECC single and double errors");
