@@ -172,6 +172,18 @@ Response
 
 The write stage sends the pass result (old value, compare outcome, status and member list) to the response unit. The old value goes into the result store under the group's head entry. The response unit then walks the members, and the combiner's split side forms each member's return value from the old value and the member's stored prefix. One response leaves per cycle. The head member is answered last, because its entry indexes the result store until the group is done. Each response frees its entry.
 
+Wake
+----
+
+Wakes are marked in the line buffer (``zam_lb_wake``) and sent by the watch table.
+
+- A pass that stores on a watched slot marks a WRITE wake for the slot in its write stage, the stage in which a WAIT arms.
+- An eviction or a recall drain marks an EVICT or RECALL wake for the slot. This leave wake waits until no pass of the slot is in flight, because a WAIT among them can still arm after the drain. One waiting slot, the lowest, is chosen a cycle ahead and sent in a cycle without a store wake.
+
+Store wakes take the port first. A leave wake held for 8 cycles (``ZAM_STARVE_LIMIT``) makes the line buffer ask for an issue bubble, and it goes out in the write-stage hole of that bubble. A leave wake that is the only one waiting therefore reaches the watch table within 18 cycles, counted from the first cycle in which it is marked and no pass of its slot is in flight: one cycle for the slot choice, 8 at the limit, one for the bubble request, 7 for the bubble to reach the write stage and one for a tracker that takes the bubble a cycle late. The line buffer unit test holds a leave wake behind 40 store wakes in a row and measured 16 and 17 cycles on its two seeds. The line buffer checker asserts the part from the limit to the wake.
+
+The watch table marks every armed entry of the slot with the reason. It drains the marked entries whose WAIT response has been accepted, round-robin over its 128 entries, through a three-row queue to the event channel, where releases take precedence. The drain looks neither at the reason nor at the age of a mark, so a RECALL or EVICT wake waits behind the store wakes marked before it. In the top-level test ``wake_behind_store_wakes`` about 100 store wakes were still queued when a RECALL wake was marked two cycles after its drain, and with the event channel ready half the time it left 203 cycles after the write-back. The specification sets no bound on wake latency.
+
 Combining
 =========
 
