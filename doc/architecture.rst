@@ -182,7 +182,7 @@ Wakes are marked in the line buffer (``zam_lb_wake``) and sent by the watch tabl
 
 Store wakes take the port first. A leave wake held for 8 cycles (``ZAM_STARVE_LIMIT``) makes the line buffer ask for an issue bubble, and it goes out in the write-stage hole of that bubble. A leave wake that is the only one waiting therefore reaches the watch table within 18 cycles, counted from the first cycle in which it is marked and no pass of its slot is in flight: one cycle for the slot choice, 8 at the limit, one for the bubble request, 7 for the bubble to reach the write stage and one for a tracker that takes the bubble a cycle late. The line buffer unit test holds a leave wake behind 40 store wakes in a row and measured 16 and 17 cycles on its two seeds. The line buffer checker asserts the part from the limit to the wake.
 
-The watch table marks every armed entry of the slot with the reason. It drains the marked entries whose WAIT response has been accepted, round-robin over its 128 entries, through a three-row queue to the event channel, where releases take precedence. The drain looks neither at the reason nor at the age of a mark, so a RECALL or EVICT wake waits behind the store wakes marked before it. In the top-level test ``wake_behind_store_wakes`` about 100 store wakes were still queued when a RECALL wake was marked two cycles after its drain, and with the event channel ready half the time it left 203 cycles after the write-back. The specification sets no bound on wake latency.
+The watch table marks every armed entry of the slot with the reason. It drains the marked entries whose WAIT response has been accepted through a three-row queue to the event channel, where releases take precedence. Entries marked RECALL or EVICT drain first, round-robin among themselves, and store wakes drain round-robin over the 128 entries when no leave wake waits. A watcher that lost its line therefore waits at most for the store wakes already in the queue and its read stage. Before this priority, in the top-level test ``wake_behind_store_wakes`` about 100 store wakes were still queued when a RECALL wake was marked, and with the event channel ready half the time it left 203 cycles after the write-back. With it the test measured 7 cycles at most and 2 store wakes ahead, and it fails when more than 22 store wakes leave between the line leaving and its first leave wake (one a cycle for the 18 cycles before the mark, the queue and the read stage). The specification sets no bound on wake latency.
 
 Combining
 =========

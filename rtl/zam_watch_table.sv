@@ -89,8 +89,19 @@ module zam_watch_table
   watch_index_t                   drain_index;
   logic                           drain;
   logic                           wake_taken;
+  logic         [ZAM_WATCHES-1:0] leave_marked;
+  logic         [ZAM_WATCHES-1:0] leave_request;
+  logic         [ZAM_WATCHES-1:0] arb_request;
 
+  for (genvar index = 0; index < ZAM_WATCHES; index++) begin : g_leave
+    assign leave_marked[index] = reason_q[index] != ZAM_WAKE_WRITE;
+  end
+
+  // RECALL and EVICT wakes drain ahead of store wakes. A watcher that lost its
+  // line would otherwise wait behind every store wake marked before it.
   assign drain_request = valid_q & pending_q & accepted_q & ~queued_q;
+  assign leave_request = drain_request & leave_marked;
+  assign arb_request = (|leave_request) ? leave_request : drain_request;
   assign drain = (credit_q != '0) && (|drain_request);
 
   zam_rr_arb #(
@@ -98,7 +109,7 @@ module zam_watch_table
   ) u_drain_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (drain_request),
+      .req_i        (arb_request),
       .advance_i    (drain),
       .grant_o      (drain_grant),
       .grant_index_o(drain_index)

@@ -132,6 +132,7 @@ task test_wake_behind_store_wakes();
   int wakes_seen = 0;
   int overlapped = 0;
   longint longest_hold = 0;
+  int most_ahead = 0;
   foreach (ready_pct[round]) begin
     bit evict = round % 2 == 1;
     bit [41:0] target = line_in(evict ? 11 : 10, 2600 + round);
@@ -182,15 +183,36 @@ task test_wake_behind_store_wakes();
                  target_last);
     if (gone > stores_first && gone + 8 < stores_last) overlapped++;
     if (gone >= 0 && target_first - gone > longest_hold) longest_hold = target_first - gone;
+
+    // STORE WAKES AHEAD OF THE LEAVE WAKE
+    // The leave wake is marked within 18 cycles of the line leaving and then
+    // drains first, so only one store wake a cycle until the mark, the three
+    // rows of the output queue and its read stage can go ahead of it.
+    if (gone >= 0) begin
+      int ahead = 0;
+      foreach (env.evt.events[k]) begin
+        zam_tb_evt_t e = env.evt.events[k];
+        if (!e.type_ && e.reason == ZAM_WAKE_WRITE && e.cycle > gone && e.cycle < target_first)
+          ahead++;
+      end
+      if (ahead > most_ahead) most_ahead = ahead;
+      expect_true(ahead <= 22, $sformatf(
+                  "round %0d: %0d store wakes left between the line leaving and its %s wake",
+                  round,
+                  ahead,
+                  evict ? "eviction" : "recall"
+                  ));
+    end
     wakes_seen += store_watchers.size() + target_watchers.size();
   end
   expect_true(overlapped > 0,
               "case not covered: no recalled or evicted line left inside a stream of store wakes");
   finish(1'b1, $sformatf(
-         "%0d wakes in 4 recall and 4 eviction rounds, %0d inside the store stream, wake up to %0d cycles after the write-back",
+         "%0d wakes in 4 recall and 4 eviction rounds, %0d inside the store stream, wake up to %0d cycles after the write-back, at most %0d store wakes ahead",
          wakes_seen,
          overlapped,
-         longest_hold
+         longest_hold,
+         most_ahead
          ), "");
 endtask
 
