@@ -100,7 +100,7 @@ An op in A2 holds in two cases, and it is evaluated again in every cycle that it
 
 The chain queue is popped when A2 is empty or links in that cycle, so back-to-back ops move through at one per cycle and MSHR reuse is not lengthened. A recall accepted while an op sits in A1 or A2 reaches it through victim choice in A2, which sees the recall in its own cycle, and through the release rules above. A recall of a line that an op has already hit only blocks issue, and the op stays in the chain like any other.
 
-The victim interface is driven from the A2 flops. The tracker also drives ``look_valid`` and ``look_set``, which give the set of the op that will be in A2 in the next cycle (the op held in A2, or the op entering it). The fill engine may use them to register the way state of that set one cycle early. If it does, it must apply the allocation and any recall of the current cycle to the registered copy, because both change the set after ``look_set`` was sampled.
+The victim interface is driven from the A2 flops. In every cycle the tracker also names the two sets that the next request can be in, together with ``advance``, and the fill engine registers the way state of both (see Victim stage). Both sets come from flops, so the snapshot registers never wait for the grant.
 
 On reset the A2 valid bit is cleared. The registered op, hit and slot need no reset.
 
@@ -209,19 +209,43 @@ The unit holds a line from the acceptance of its last fill beat until the acknow
 Victim stage
 ------------
 
-Victim choice is split over the two append cycles. In the first cycle the tracker names the set of the op that will be in the second cycle (``look_valid``, ``look_set``), and the fill engine registers that set's eight ways: directory state, watched bit and tag, and the set's pLRU bits. In the second cycle the choice runs on these registers, and three masks remove ways that changed after the snapshot:
+Victim choice is split over the two append cycles, and the choice cycle reads no way state from the directory. In every cycle the tracker names two candidate sets:
 
-- the way granted in the snapshot cycle, when it is in the same set, so two misses to one set in consecutive cycles never take the same way;
-- every way whose slot is busy in the current cycle, which catches a chain appended in the snapshot cycle;
-- every occupied way whose line matches a recall accepted before the current cycle.
+.. list-table::
+   :header-rows: 1
 
-The recall mask is taken from a registered copy of the recall entries, so the request port of the recall engine stays out of the grant path. A recall accepted in the cycle of the choice comes second. Its lookup runs two cycles later, finds the victim in the pending-write-back table, and answers "written back" after the acknowledge, while the watchers get EVICT. An entry freed in the previous cycle still masks its way for one more cycle.
+   * - Signal
+     - Source
+     - Asked for in the next cycle when
+   * - ``look_hold_valid``, ``look_hold_set``
+     - op register of A2
+     - A2 holds
+   * - ``look_next_valid``, ``look_next_set``
+     - head of the ingress chain queue, the op in A1
+     - A2 advances
+   * - ``advance``
+     - A2 is empty or links in this cycle
+     - selects between the two
 
-The need-fill, filling and draining states are read live as well, so a way that becomes valid in the snapshot cycle is offered at once. A way that is valid or invalid in the snapshot leaves those states only through a grant, a new chain or a drain. A drain starts at the earliest two cycles after its recall is accepted, so each change is caught by a mask and the snapshot tag is still the tag of the line in the way.
+In that cycle, the snapshot cycle, the fill engine registers the eight ways of both sets and ``advance``. Per way it keeps the invalid bit, a state-busy bit (need-fill, filling or draining), the tracker's busy bit, the watched bit, the tag and a recalled bit, and per set the pLRU bits. In the next cycle, the choice cycle, the registered ``advance`` picks the snapshot of the op now in A2, and the choice runs on that snapshot alone. The other snapshot is dropped.
 
-When ``look_valid`` was low in the previous cycle, or the snapshot set differs from the set of the request, the ways are read from the directory in the same cycle, as before the split. The choice is then the same, and only the path is longer.
+The snapshot shows the state at the start of the snapshot cycle. The events of that cycle that make a way busy are applied as corrections:
 
-Only the busy bits and the busy states are read live, selected by the set of the registered request, so the grant, the slot and the victim address settle early in the cycle for the directory allocation, the pending-write-back table and the MSHR queue. The recall engine does not watch allocations, because victim choice never takes a way whose recall was accepted in an earlier cycle, and the lookup of a later recall already sees the victim in the table.
+- A grant in the snapshot cycle. Its slot is registered, and in the choice cycle the way is masked when the slot lies in the chosen set. Two misses on one set in consecutive cycles therefore never take one way.
+- A hit in A2 in the snapshot cycle, which links its op into the slot at the end of that cycle. The tracker drives ``append_valid`` and ``append_slot`` from the A2 flops, and the fill engine ORs the match into the busy bit as it registers it. A hit that does not link because its slot is released keeps the way masked for one cycle, which is harmless.
+- Recalls. Every recall entry valid in the snapshot cycle, including one accepted in it, is compared with the tags of both sets, and an occupied way whose line matches is registered as recalled. The mask holds from the cycle after acceptance until one cycle after the entry is freed.
+
+No other event makes an idle way busy within one cycle. Issue and passes need a chain, a first pass is owed only on a slot that is filling, a drain starts at the earliest two cycles after its recall is accepted, and a refill returns a slot that still has a chain. A way that becomes free in the snapshot cycle (its last pass retires or its drain releases it) is offered one cycle later. The watched bit and the pLRU bits are taken as they were in the snapshot cycle, because they only rank the candidates.
+
+A held op is evaluated again in every cycle. While A2 holds, ``look_hold_set`` names the same set, so each choice runs on a snapshot one cycle old with the same corrections.
+
+A recall accepted in the choice cycle is not masked and comes second. Its lookup runs two cycles later, finds the victim in the pending-write-back table, and answers "written back" after the acknowledge, while the watchers get EVICT. The recall engine does not watch allocations for this reason.
+
+The request always finds a snapshot, because the op in A2 was named in the previous cycle as either the held op or the op in A1. The fill engine still compares the set of the chosen snapshot with the set of the request, and when the snapshot is not valid or the sets differ it holds the request for one cycle with no grant and takes no live read. In operation this never happens. The tracker checker asserts that every request has a matching snapshot, and the fill engine unit test forces the mismatch from its tracker model to check the hold.
+
+At reset the two snapshot valid bits, the registered ``advance`` and the record of the last grant are cleared, and the look outputs are gated with ``rst_ni``. The tracker clears A2 at the same time, so the first request after reset uses a snapshot taken after reset. The snapshot data needs no reset.
+
+The grant, the slot and the victim address therefore depend only on the snapshot flops, the registered ``advance``, the last-grant flops and ``table_room``. The request port enters only through the set compare and the final AND with ``req_valid``. They settle early in the cycle for the directory allocation, the pending-write-back table and the MSHR queue.
 
 Recall
 ------
