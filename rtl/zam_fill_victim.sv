@@ -1,13 +1,18 @@
-// Victim way choice for a missing line, from a snapshot of its set taken one cycle ahead.
+// Victim way choice for a missing line, from snapshots of both candidate sets taken one cycle ahead.
 module zam_fill_victim
   import zam_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    // SET OF THE NEXT REQUEST
-    input logic                 look_valid_i,
-    input logic [ZAM_SET_W-1:0] look_set_i,
+    // CANDIDATE SETS FOR THE NEXT CYCLE
+    input logic                      look_hold_valid_i,
+    input logic      [ZAM_SET_W-1:0] look_hold_set_i,
+    input logic                      look_next_valid_i,
+    input logic      [ZAM_SET_W-1:0] look_next_set_i,
+    input logic                      advance_i,
+    input logic                      append_valid_i,
+    input zam_slot_t                 append_slot_i,
 
     // REQUEST FROM THE APPEND STAGE
     input  logic           req_valid_i,
@@ -29,129 +34,115 @@ module zam_fill_victim
     input zam_line_addr_t  [ZAM_RECALLS-1:0]                 recall_line_addr_i
 );
 
-  // SNAPSHOT OF THE NEXT SET
-  logic                             snap_valid_q;
-  logic           [  ZAM_SET_W-1:0] snap_set_q;
-  logic           [   ZAM_WAYS-1:0] snap_invalid_q;
-  logic           [   ZAM_WAYS-1:0] snap_watched_q;
-  zam_tag_t       [   ZAM_WAYS-1:0] snap_tag_q;
-  logic           [ ZAM_PLRU_W-1:0] snap_plru_q;
+  localparam int unsigned HOLD = 0;
+  localparam int unsigned NEXT = 1;
+  localparam int unsigned CANDIDATES = 2;
+
+  typedef struct packed {
+    logic [ZAM_SET_W-1:0]    set;
+    logic [ZAM_WAYS-1:0]     invalid;
+    logic [ZAM_WAYS-1:0]     blocked;  // busy, appended or recalled
+    logic [ZAM_WAYS-1:0]     watched;
+    zam_tag_t [ZAM_WAYS-1:0] tag;
+    logic [ZAM_PLRU_W-1:0]   plru;
+  } snapshot_t;
+
+  // SNAPSHOTS
+  logic      [CANDIDATES-1:0]                snap_valid_q;
+  snapshot_t [CANDIDATES-1:0]                snap_q;
+  snapshot_t [CANDIDATES-1:0]                snap_d;
+  logic      [CANDIDATES-1:0][ZAM_SET_W-1:0] look_set;
+  logic                                      advance_q;
 
   // LAST GRANT
-  logic                             commit_q;
-  zam_slot_t                        commit_slot_q;
+  logic                                      commit_q;
+  zam_slot_t                                 commit_slot_q;
 
-  // RECALLS ACCEPTED BEFORE THIS CYCLE
-  logic           [ZAM_RECALLS-1:0] recall_valid_q;
-  zam_line_addr_t [ZAM_RECALLS-1:0] recall_line_addr_q;
+  // CHOICE
+  snapshot_t                                 chosen;
+  logic                                      chosen_valid;
+  logic                                      snapshot_match;
+  logic      [  ZAM_WAYS-1:0]                way_granted;
+  logic      [  ZAM_WAYS-1:0]                free_invalid;
+  logic      [  ZAM_WAYS-1:0]                free_unwatched;
+  logic      [  ZAM_WAYS-1:0]                free_any;
+  logic      [  ZAM_WAYS-1:0]                candidates;
+  logic      [ ZAM_WAY_W-1:0]                way;
+  logic                                      way_found;
 
-  // WAYS OF THE REQUESTED SET
-  logic           [  ZAM_SET_W-1:0] set;
-  logic                             use_snapshot;
-  logic           [   ZAM_WAYS-1:0] live_invalid;
-  logic           [   ZAM_WAYS-1:0] live_state_busy;
-  logic           [   ZAM_WAYS-1:0] live_watched;
-  zam_tag_t       [   ZAM_WAYS-1:0] live_tag;
-  logic           [   ZAM_WAYS-1:0] way_invalid;
-  logic           [   ZAM_WAYS-1:0] way_busy;
-  logic           [   ZAM_WAYS-1:0] way_watched;
-  zam_tag_t       [   ZAM_WAYS-1:0] way_tag;
-  logic           [ ZAM_PLRU_W-1:0] plru;
-  logic           [   ZAM_WAYS-1:0] way_granted;
-  logic           [   ZAM_WAYS-1:0] way_recalled;
-  logic           [   ZAM_WAYS-1:0] free_invalid;
-  logic           [   ZAM_WAYS-1:0] free_unwatched;
-  logic           [   ZAM_WAYS-1:0] free_any;
-  logic           [   ZAM_WAYS-1:0] candidates;
-  logic           [  ZAM_WAY_W-1:0] way;
-  logic                             way_found;
+  // SNAPSHOT CYCLE
+  // Both sets that the next request can be in are registered. A hit in A2
+  // links at the end of this cycle and a recall entry may be new in it, so
+  // both are folded into the blocked bits here rather than read later.
+  assign look_set[HOLD] = look_hold_set_i;
+  assign look_set[NEXT] = look_next_set_i;
 
-  // SNAPSHOT
-  // The state, tags and pLRU bits of the set named by the tracker are
-  // registered here. Changes made in the snapshot cycle are caught by the
-  // masks below, so the snapshot never offers a way that has just been taken.
+  always_comb begin
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      snap_d[candidate].set  = look_set[candidate];
+      snap_d[candidate].plru = plru_i[look_set[candidate]];
+      for (int index = 0; index < ZAM_WAYS; index++) begin
+        zam_slot_t       slot;
+        zam_slot_state_e state;
+        logic            state_busy;
+        logic            appended;
+        logic            recalled;
+
+        slot = {look_set[candidate], ZAM_WAY_W'(index)};
+        state = state_i[slot];
+        state_busy = (state != ZAM_SLOT_INVALID) && (state != ZAM_SLOT_VALID);
+        appended = append_valid_i && (append_slot_i == slot);
+        recalled = 1'b0;
+        for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+          recalled = recalled || (recall_valid_i[entry]
+              && (recall_line_addr_i[entry] == {tag_i[slot], look_set[candidate]}));
+        end
+
+        snap_d[candidate].invalid[index] = state == ZAM_SLOT_INVALID;
+        snap_d[candidate].blocked[index] = slot_busy_i[slot] || state_busy || appended
+            || ((state != ZAM_SLOT_INVALID) && recalled);
+        snap_d[candidate].watched[index] = slot_watched_i[slot];
+        snap_d[candidate].tag[index] = tag_i[slot];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      snap_valid_q <= 1'b0;
+      snap_valid_q <= '0;
+      advance_q <= 1'b0;
       commit_q <= 1'b0;
-      recall_valid_q <= '0;
     end else begin
-      snap_valid_q <= look_valid_i;
+      snap_valid_q <= {look_next_valid_i, look_hold_valid_i};
+      advance_q <= advance_i;
       commit_q <= commit_o;
-      recall_valid_q <= recall_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    snap_set_q <= look_set_i;
-    snap_plru_q <= plru_i[look_set_i];
+    snap_q <= snap_d;
     commit_slot_q <= slot_o;
-    recall_line_addr_q <= recall_line_addr_i;
-    for (int index = 0; index < ZAM_WAYS; index++) begin
-      zam_slot_t       slot;
-      zam_slot_state_e state;
-
-      slot  = {look_set_i, ZAM_WAY_W'(index)};
-      state = state_i[slot];
-      snap_invalid_q[index] <= state == ZAM_SLOT_INVALID;
-      snap_watched_q[index] <= slot_watched_i[slot];
-      snap_tag_q[index] <= tag_i[slot];
-    end
   end
 
-  // LIVE WAYS
-  // Without a snapshot for this set the ways are read in the request cycle.
-  // The busy states are always read live, so a way that becomes valid in the
-  // snapshot cycle is offered at once.
-  assign set = zam_set_of(req_line_addr_i);
-  assign use_snapshot = snap_valid_q && (snap_set_q == set);
+  // CHOICE CYCLE
+  // The op in A2 came from A1 when A2 advanced, and was held otherwise.
+  assign chosen = advance_q ? snap_q[NEXT] : snap_q[HOLD];
+  assign chosen_valid = advance_q ? snap_valid_q[NEXT] : snap_valid_q[HOLD];
 
-  for (genvar index = 0; index < ZAM_WAYS; index++) begin : g_live
-    zam_slot_t       slot;
-    zam_slot_state_e state;
+  // A request without a snapshot of its own set is held for a cycle instead
+  // of reading the ways live. The tracker names every set a cycle ahead, so
+  // this is a guard against a wrong set and does not fire in operation.
+  assign snapshot_match = chosen_valid && (chosen.set == zam_set_of(req_line_addr_i));
 
-    assign slot = {set, ZAM_WAY_W'(index)};
-    assign state = state_i[slot];
-    assign live_invalid[index] = state == ZAM_SLOT_INVALID;
-    assign live_state_busy[index] = (state != ZAM_SLOT_INVALID) && (state != ZAM_SLOT_VALID);
-    assign live_watched[index] = slot_watched_i[slot];
-    assign live_tag[index] = tag_i[slot];
-  end
-
-  assign way_invalid = use_snapshot ? snap_invalid_q : live_invalid;
-  assign way_watched = use_snapshot ? snap_watched_q : live_watched;
-  assign way_tag = use_snapshot ? snap_tag_q : live_tag;
-  assign plru = use_snapshot ? snap_plru_q : plru_i[set];
-
-  // MASKS FOR CHANGES AFTER THE SNAPSHOT
-  // A grant in the previous cycle is not yet in the snapshot state. The
-  // tracker's busy bits are read live, which covers a chain appended in the
-  // snapshot cycle. A way whose line has an accepted recall is left to the
-  // recall, which must drain it itself so its watchers see reason RECALL.
-  // Recalls are taken one cycle late to keep the request port out of the
-  // grant path. A recall accepted in the cycle that evicts its line finds
-  // the line being written back, and an entry freed in the previous cycle
-  // still masks its way for one more cycle.
-  for (genvar index = 0; index < ZAM_WAYS; index++) begin : g_mask
-    logic [ZAM_RECALLS-1:0] recall_match;
-
-    assign way_granted[index] = use_snapshot && commit_q
-        && (commit_slot_q == {set, ZAM_WAY_W'(index)});
-
-    for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_recall
-      assign recall_match[entry] = recall_valid_q[entry]
-          && (recall_line_addr_q[entry] == {way_tag[index], set});
-    end
-
-    assign way_recalled[index] = !way_invalid[index] && (|recall_match);
-    assign way_busy[index] = slot_busy_i[{set, ZAM_WAY_W'(index)}] || live_state_busy[index]
-        || way_granted[index] || way_recalled[index];
+  // The way granted in the snapshot cycle is not yet in the snapshot.
+  for (genvar index = 0; index < ZAM_WAYS; index++) begin : g_granted
+    assign way_granted[index] = commit_q && (commit_slot_q == {chosen.set, ZAM_WAY_W'(index)});
   end
 
   // PREFERENCE CLASSES
-  assign free_any = ~way_busy;
-  assign free_invalid = free_any & way_invalid;
-  assign free_unwatched = free_any & ~way_invalid & ~way_watched;
+  assign free_any = ~(chosen.blocked | way_granted);
+  assign free_invalid = free_any & chosen.invalid;
+  assign free_unwatched = free_any & ~chosen.invalid & ~chosen.watched;
 
   always_comb begin
     if (|free_invalid) begin
@@ -173,15 +164,15 @@ module zam_fill_victim
     logic [1:0] pair;
     logic       upper;
 
-    upper  = plru[0] ? (|candidates[7:4]) : ~|candidates[3:0];
+    upper  = chosen.plru[0] ? (|candidates[7:4]) : ~|candidates[3:0];
     way[2] = upper;
     quad   = upper ? candidates[7:4] : candidates[3:0];
 
-    upper  = plru[1+way[2]] ? (|quad[3:2]) : ~|quad[1:0];
+    upper  = chosen.plru[1+way[2]] ? (|quad[3:2]) : ~|quad[1:0];
     way[1] = upper;
     pair   = upper ? quad[3:2] : quad[1:0];
 
-    upper  = plru[3+{way[2], way[1]}] ? pair[1] : ~pair[0];
+    upper  = chosen.plru[3+{way[2], way[1]}] ? pair[1] : ~pair[0];
     way[0] = upper;
   end
 
@@ -189,10 +180,10 @@ module zam_fill_victim
 
   // GRANT
   // A table entry is needed only when the chosen way holds a line.
-  assign slot_o = {set, way};
-  assign victim_valid_o = ~way_invalid[way];
-  assign victim_line_addr_o = {way_tag[way], set};
-  assign grant_o = rst_ni & way_found & (~victim_valid_o | table_room_i);
+  assign slot_o = {chosen.set, way};
+  assign victim_valid_o = ~chosen.invalid[way];
+  assign victim_line_addr_o = {chosen.tag[way], chosen.set};
+  assign grant_o = rst_ni & snapshot_match & way_found & (~victim_valid_o | table_room_i);
   assign commit_o = req_valid_i & grant_o;
 
 endmodule

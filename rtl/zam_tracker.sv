@@ -144,13 +144,16 @@ module zam_tracker
     end
   end
 
-  // Set of the op that occupies A2 in the next cycle, for the fill engine.
-  assign victim.look_valid = rst_ni && (!advance || chain.valid);
-  assign victim.look_set = advance ? zam_set_of(
-      chain.req.line_addr
-  ) : zam_set_of(
-      second_req_q.line_addr
-  );
+  // CANDIDATE SETS FOR THE VICTIM SNAPSHOT
+  // Both come from flops, so the fill engine can register them before the
+  // grant of this cycle is known.
+  assign victim.look_hold_valid = rst_ni && second_valid_q;
+  assign victim.look_hold_set = zam_set_of(second_req_q.line_addr);
+  assign victim.look_next_valid = rst_ni && chain.valid;
+  assign victim.look_next_set = zam_set_of(chain.req.line_addr);
+  assign victim.advance = advance;
+  assign victim.append_valid = rst_ni && second_valid_q && second_hit_q;
+  assign victim.append_slot = second_slot_q;
 
   // MERGE DECISION
   assign merge.append_valid = link;

@@ -2,13 +2,21 @@
 interface zam_victim_if
   import zam_pkg::*;
 ();
-  // set of the op that will be in the request cycle next
-  logic                 look_valid;
-  logic [ZAM_SET_W-1:0] look_set;
+  // CANDIDATE SETS FOR THE NEXT CYCLE
+  logic                 look_hold_valid;  // op in A2, asks again if A2 holds
+  logic [ZAM_SET_W-1:0] look_hold_set;
+  logic                 look_next_valid;  // op in A1, asks next if A2 advances
+  logic [ZAM_SET_W-1:0] look_next_set;
+  logic                 advance;          // A2 takes the op in A1 at the end of this cycle
 
+  // HIT IN A2, LINKED AT THE END OF THIS CYCLE
+  logic                 append_valid;
+  zam_slot_t            append_slot;
+
+  // REQUEST AND GRANT
   logic                 req_valid;
   zam_line_addr_t       req_line_addr;
-  logic                 grant;         // combinational, a way is free and the write-back table has room
+  logic                 grant;         // a way is free and the write-back table has room
   zam_slot_t            slot;
   logic                 victim_valid;  // the way held a line that must be written back
   zam_line_addr_t       victim_line_addr;
@@ -17,8 +25,13 @@ interface zam_victim_if
   logic [ZAM_SLOTS-1:0] slot_busy;
 
   modport tracker(
-      output look_valid,
-      output look_set,
+      output look_hold_valid,
+      output look_hold_set,
+      output look_next_valid,
+      output look_next_set,
+      output advance,
+      output append_valid,
+      output append_slot,
       output req_valid,
       output req_line_addr,
       input grant,
@@ -29,8 +42,13 @@ interface zam_victim_if
   );
 
   modport fill(
-      input look_valid,
-      input look_set,
+      input look_hold_valid,
+      input look_hold_set,
+      input look_next_valid,
+      input look_next_set,
+      input advance,
+      input append_valid,
+      input append_slot,
       input req_valid,
       input req_line_addr,
       output grant,

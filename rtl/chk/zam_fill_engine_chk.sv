@@ -9,6 +9,11 @@ module zam_fill_engine_chk
     input logic rst_ni,
 
     // VICTIM CHOICE
+    input logic                               look_hold_valid,
+    input logic            [   ZAM_SET_W-1:0] look_hold_set,
+    input logic                               look_next_valid,
+    input logic            [   ZAM_SET_W-1:0] look_next_set,
+    input logic                               advance,
     input logic                               req_valid,
     input zam_line_addr_t                     req_line_addr,
     input logic                               grant,
@@ -208,6 +213,21 @@ module zam_fill_engine_chk
       grant |-> slot[ZAM_SLOT_W-1-:ZAM_SET_W] == zam_set_of(
       req_line_addr
   ));
+
+  // The grant comes from the snapshot of the set named for this op in the
+  // previous cycle, never from the ways as they are now.
+  a_grant_has_snapshot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> $past(
+      advance
+  ) ? $past(
+      look_next_valid
+  ) && ($past(
+      look_next_set
+  ) == slot[ZAM_SLOT_W-1-:ZAM_SET_W]) : $past(
+      look_hold_valid
+  ) && ($past(
+      look_hold_set
+  ) == slot[ZAM_SLOT_W-1-:ZAM_SET_W]));
 
   a_grant_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -564,6 +584,11 @@ bind zam_fill_engine zam_fill_engine_chk #(
 ) u_zam_fill_engine_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .look_hold_valid      (victim.look_hold_valid),
+    .look_hold_set        (victim.look_hold_set),
+    .look_next_valid      (victim.look_next_valid),
+    .look_next_set        (victim.look_next_set),
+    .advance              (victim.advance),
     .req_valid            (victim.req_valid),
     .req_line_addr        (victim.req_line_addr),
     .grant                (victim.grant),

@@ -14,8 +14,13 @@ module zam_tracker_chk
     input zam_line_addr_t             stage_line_addr_i,
     input logic                       stage_hit_i,
     input zam_slot_t                  stage_slot_i,
-    input logic                       look_valid_i,
-    input logic       [ZAM_SET_W-1:0] look_set_i,
+    input logic                       look_hold_valid_i,
+    input logic       [ZAM_SET_W-1:0] look_hold_set_i,
+    input logic                       look_next_valid_i,
+    input logic       [ZAM_SET_W-1:0] look_next_set_i,
+    input logic                       look_advance_i,
+    input logic                       look_append_valid_i,
+    input zam_slot_t                  look_append_slot_i,
     input logic                       link_valid_i,
     input zam_slot_t                  link_slot_i,
     input logic                       victim_req_i,
@@ -190,12 +195,45 @@ module zam_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept |=> stage_valid_i && (stage_line_addr_i == $past(chain_line_addr_i)));
 
-  a_look_ahead :
+  // CANDIDATE SETS
+  a_look_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      look_valid_i |=> stage_valid_i && (zam_set_of(stage_line_addr_i) == $past(look_set_i)));
+      look_hold_valid_i == stage_valid_i
+      && (!stage_valid_i || look_hold_set_i == zam_set_of(stage_line_addr_i)));
 
-  a_look_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !look_valid_i |=> !stage_valid_i);
+  a_look_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      look_next_valid_i == chain_valid_i
+      && (!chain_valid_i || look_next_set_i == zam_set_of(chain_line_addr_i)));
+
+  a_look_advance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      look_advance_i == (!stage_valid_i || link_valid_i));
+
+  a_look_append :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      look_append_valid_i == (stage_valid_i && stage_hit_i)
+      && (!look_append_valid_i || look_append_slot_i == stage_slot_i));
+
+  // The op asking for a victim was named one cycle earlier as the held op or
+  // as the op entering A2, so the fill engine always has its snapshot.
+  a_request_has_snapshot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_req_i |-> $past(
+      look_advance_i
+  ) ? $past(
+      look_next_valid_i
+  ) && $past(
+      look_next_set_i
+  ) == zam_set_of(
+      stage_line_addr_i
+  ) : $past(
+      look_hold_valid_i
+  ) && $past(
+      look_hold_set_i
+  ) == zam_set_of(
+      stage_line_addr_i
+  ));
 
   a_one_line_one_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -339,7 +377,8 @@ module zam_tracker_chk
   a_reset_quiet :
   assert property (@(posedge clk_i)
       !rst_ni |-> !chain_ready_i && !victim_req_i && !alloc_valid_i && !append_valid_i &&
-      !link_valid_i && !look_valid_i && !issue_valid_i && !pass_valid_i && !refill_valid_i);
+      !link_valid_i && !look_hold_valid_i && !look_next_valid_i &&
+      !look_append_valid_i && !issue_valid_i && !pass_valid_i && !refill_valid_i);
 
 endmodule
 
@@ -354,8 +393,13 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .stage_line_addr_i (second_req_q.line_addr),
     .stage_hit_i       (second_hit_q),
     .stage_slot_i      (second_slot_q),
-    .look_valid_i      (victim.look_valid),
-    .look_set_i        (victim.look_set),
+    .look_hold_valid_i  (victim.look_hold_valid),
+    .look_hold_set_i    (victim.look_hold_set),
+    .look_next_valid_i  (victim.look_next_valid),
+    .look_next_set_i    (victim.look_next_set),
+    .look_advance_i     (victim.advance),
+    .look_append_valid_i(victim.append_valid),
+    .look_append_slot_i (victim.append_slot),
     .link_valid_i      (link),
     .link_slot_i       (link_slot),
     .victim_req_i      (victim.req_valid),
