@@ -195,6 +195,12 @@ module tb_tracker;
   int refills_done = 0;
   int held_pairs = 0;  // cycles with a held report on both fill lanes
   int same_line_pairs = 0;  // links on one line in consecutive cycles
+  int snapshot_requests = 0;  // victim requests whose set was named a cycle earlier
+  int long_holds_granted = 0;  // grants after three or more held cycles
+  int same_set_misses = 0;  // grants in the set granted in the previous cycle
+  int candidate_same_sets = 0;  // A1 and A2 named with one set
+  int candidate_other_sets = 0;
+  int resets_with_staged = 0;
   int allocations_over_valid = 0;
   longint link_cycles[$];
   int max_group = 0;
@@ -515,6 +521,11 @@ module tb_tracker;
     staged = 1'b0;
     have_last = 1'b0;
     last_link_valid = 1'b0;
+    look_prev_advance = 1'b0;
+    look_prev_hold_valid = 1'b0;
+    look_prev_next_valid = 1'b0;
+    hold_run = 0;
+    grant_prev = 1'b0;
     appends = 0;
     passes = 0;
     merged_members = 0;
@@ -549,6 +560,9 @@ module tb_tracker;
           !chain.ready && !pass.valid && !victim.req_valid && !dir.alloc_valid &&
                   !refill_valid && !split.rsp_valid && !merge.merge,
           "a valid or ready output is high in reset");
+      expect_true(!victim.look_hold_valid && !victim.look_next_valid && !victim.append_valid,
+                  "a set named for the victim snapshot in reset");
+      resets_with_staged += int'(staged);
       model_reset();
       if (reset_cycles_left == 0 && traffic_on && !hot_mode) begin
         first_cycle_check <= 1'b1;
@@ -891,6 +905,66 @@ module tb_tracker;
   zam_line_addr_t last_link_line;
   zam_slot_t last_link_slot;
 
+  // SETS NAMED IN THE PREVIOUS CYCLE
+  bit look_prev_advance = 1'b0;
+  bit look_prev_hold_valid = 1'b0;
+  logic [ZAM_SET_W-1:0] look_prev_hold_set;
+  bit look_prev_next_valid = 1'b0;
+  logic [ZAM_SET_W-1:0] look_prev_next_set;
+  int hold_run = 0;
+  bit grant_prev = 1'b0;
+  logic [ZAM_SET_W-1:0] grant_prev_set;
+
+  // The fill engine chooses a victim from a snapshot of the set named in the
+  // previous cycle: the held op when A2 held, the op in A1 when A2 advanced.
+  task automatic check_snapshot_sets(bit hold, bit link_now, zam_slot_t hit_slot);
+    logic [ZAM_SET_W-1:0] set;
+    bit named;
+
+    expect_true(victim.look_hold_valid == staged, "held op not named for the snapshot");
+    if (staged) begin
+      expect_true(victim.look_hold_set == zam_set_of(staged_op.line),
+                  "held op named with another set");
+    end
+    expect_true(victim.look_next_valid == chain.valid, "op in A1 not named for the snapshot");
+    if (chain.valid) begin
+      expect_true(victim.look_next_set == zam_set_of(chain.req.line_addr),
+                  "op in A1 named with another set");
+    end
+    expect_true(victim.advance == (!staged || link_now), "advance differs from the stage move");
+    expect_true(victim.append_valid == (staged && !victim.req_valid),
+                "append mark differs from a hit in A2");
+    if (victim.append_valid && link_now) begin
+      expect_true(victim.append_slot == hit_slot, "append mark on another slot");
+    end
+
+    if (victim.req_valid) begin
+      set = zam_set_of(staged_op.line);
+      if (look_prev_advance) begin
+        named = look_prev_next_valid && (look_prev_next_set == set);
+      end else begin
+        named = look_prev_hold_valid && (look_prev_hold_set == set);
+      end
+      expect_true(named, "victim request without a snapshot of its set");
+      snapshot_requests++;
+      if (victim.grant && hold_run >= 3) long_holds_granted++;
+      if (victim.grant && grant_prev && (grant_prev_set == set)) same_set_misses++;
+    end
+    hold_run = hold ? hold_run + 1 : 0;
+    grant_prev = dir.alloc_valid;
+    grant_prev_set = zam_set_of(dir.alloc_line_addr);
+
+    if (victim.look_hold_valid && victim.look_next_valid) begin
+      if (victim.look_hold_set == victim.look_next_set) candidate_same_sets++;
+      else candidate_other_sets++;
+    end
+    look_prev_advance = victim.advance;
+    look_prev_hold_valid = victim.look_hold_valid;
+    look_prev_hold_set = victim.look_hold_set;
+    look_prev_next_valid = victim.look_next_valid;
+    look_prev_next_set = victim.look_next_set;
+  endtask
+
   task automatic check_append();
     zam_slot_t slot;
     zam_slot_t view_slot;
@@ -935,6 +1009,8 @@ module tb_tracker;
     expect_true(perf_ops == link_now, "op event mismatch");
     perf_ops_count += int'(perf_ops);
     perf_merged_count += int'(perf_merged);
+
+    check_snapshot_sets(hold, link_now, slot);
 
     if (first_cycle_check) begin
       expect_true(handshake, "op offered in the first cycle after reset not taken");
@@ -1894,6 +1970,11 @@ module tb_tracker;
     $display("corners: %0d issue and append on one slot, %0d refill reads, %0d forwarded folds",
              cover_pop_push, cover_refill_read, cover_forward);
     $display("corners: %0d full groups, %0d cycles with two held reports", cover_full, held_pairs);
+    $display("victim snapshot: %0d requests, %0d granted after three held cycles,",
+             snapshot_requests, long_holds_granted,
+             " %0d in the set granted just before, A1 and A2 in one set %0d and apart %0d,",
+             same_set_misses, candidate_same_sets, candidate_other_sets,
+             " %0d resets with an op in A2", resets_with_staged);
     $display("%s: %0d appends, %0d passes, %0d merged, %0d hold cycles, %0d recalls, %0d checks",
              test_name, appends, passes, merged_members, hold_cycles, recalls_done, checks);
     if (errors == 0) $display("PASS %s", test_name);
