@@ -33,7 +33,7 @@ module tb_fill_engine #(
     bit exact_timing;         // 40-cycle fills, lane by cycle parity
     bit paired_last_beats;    // with exact timing, last beats of eight fills meet on both lanes
     bit check_reuse;
-    int look_percent;         // the tracker names the next set one cycle ahead
+    int wrong_set_percent;    // the tracker stand-in names a wrong set for the snapshot
     int force_percent;        // chance per cycle to force a staged slot
   } knobs_t;
 
@@ -230,17 +230,32 @@ module tb_fill_engine #(
   zam_line_addr_t next_line;
 
   // WHAT THE VICTIM STAGE SAW IN THE PREVIOUS CYCLE
-  bit look_mode;  // the tracker of this cycle names sets ahead
-  bit look_sent;
-  int look_sent_set;
+  bit stage_valid;  // op in A2 of this cycle, before its grant
+  zam_line_addr_t stage_line;
+  bit named_advance;
+  bit named_hold_valid;
+  int named_hold_set;
+  bit named_next_valid;
+  int named_next_set;
   zam_slot_state_e snap_state[ZAM_SLOTS];
   zam_tag_t snap_tag[ZAM_SLOTS];
   bit snap_watched[ZAM_SLOTS];
+  bit snap_busy[ZAM_SLOTS];
   logic [ZAM_PLRU_W-1:0] snap_plru[ZAM_SETS];
   bit granted_last;
   int granted_slot;
-  int snapshot_grants;
-  int live_grants;
+  int held_run;
+  int hold_grants;  // from the snapshot of the held op
+  int next_grants;  // from the snapshot of the op that entered A2
+  int missing_holds;  // requests held because the set named was wrong
+  int long_holds_granted;
+  int same_set_grants;
+  int candidate_same_sets;
+  int candidate_other_sets;
+  int appends_masked;  // grants in a set with a way appended in the snapshot cycle
+  int recalls_in_snapshot;  // grants in a set with a recall accepted in the snapshot cycle
+  bit appended_last;
+  int appended_last_slot;
   int recall_skips;
   int recalls_behind_victim;
 
@@ -320,6 +335,7 @@ module tb_fill_engine #(
   int refills;
   int poisoned_write_backs;
   int hold_cycles;
+  int table_holds;  // of the hold cycles, those with a way free but the table full
   int reuse_checks;
   int beats_before_readout;
   int paired_held;  // cycles with a last beat on both lanes
@@ -388,11 +404,10 @@ module tb_fill_engine #(
     return 1'b0;
   endfunction
 
-  // With a snapshot the invalid state, tags, watchers and pLRU bits are those
-  // of the previous cycle, the way granted then is taken, and busy bits and
-  // busy states are current.
-  function automatic void reference_victim(zam_line_addr_t line, input bit snapshot,
-                                           output bit found, output int way, output bit victim);
+  // Every input is as it was in the previous cycle. The way granted then is
+  // taken, and a slot marked as appended then counts as busy.
+  function automatic void reference_victim(zam_line_addr_t line, output bit found, output int way,
+                                           output bit victim);
     int set;
     logic [ZAM_PLRU_W-1:0] plru;
     bit free_way[ZAM_WAYS];
@@ -407,19 +422,19 @@ module tb_fill_engine #(
     bit way_watched[ZAM_WAYS];
 
     set = int'(line[ZAM_SET_W-1:0]);
-    plru = snapshot ? snap_plru[set] : set_plru[set];
+    plru = snap_plru[set];
     any_invalid = 1'b0;
     any_unwatched = 1'b0;
     found = 1'b0;
     for (int index = 0; index < ZAM_WAYS; index++) begin
       int slot = set * ZAM_WAYS + index;
-      zam_slot_state_e state = snapshot ? snap_state[slot] : dir_if.state[slot];
-      zam_tag_t tag = snapshot ? snap_tag[slot] : dir_if.tag[slot];
+      zam_slot_state_e state = snap_state[slot];
+      zam_tag_t tag = snap_tag[slot];
       invalid[index] = state == ZAM_SLOT_INVALID;
-      way_watched[index] = snapshot ? snap_watched[slot] : watched[slot];
-      free_way[index] = !busy[slot] && !in_fill[slot]
-          && (dir_if.state[slot] == ZAM_SLOT_INVALID || dir_if.state[slot] == ZAM_SLOT_VALID)
-          && !(snapshot && granted_last && granted_slot == slot)
+      way_watched[index] = snap_watched[slot];
+      free_way[index] = !snap_busy[slot]
+          && (state == ZAM_SLOT_INVALID || state == ZAM_SLOT_VALID)
+          && !(granted_last && granted_slot == slot)
           && (invalid[index] || !line_recalled({tag, ZAM_SET_W'(set)}));
       if (free_way[index] && invalid[index]) any_invalid = 1'b1;
       if (free_way[index] && !invalid[index] && !way_watched[index]) any_unwatched = 1'b1;
@@ -472,8 +487,11 @@ module tb_fill_engine #(
     resident.delete();
     request_valid = 1'b0;
     next_valid = 1'b0;
-    look_mode = 1'b0;
-    look_sent = 1'b0;
+    stage_valid = 1'b0;
+    named_advance = 1'b0;
+    named_hold_valid = 1'b0;
+    named_next_valid = 1'b0;
+    held_run = 0;
     granted_last = 1'b0;
     forcing = 1'b0;
     for (int tag = 0; tag < ZAM_MSHRS; tag++) requests[tag].valid = 1'b0;
@@ -499,8 +517,13 @@ module tb_fill_engine #(
 
   // QUIET INPUTS DURING RESET
   task automatic drive_quiet();
-    victim_if.look_valid = 1'b0;
-    victim_if.look_set = '0;
+    victim_if.look_hold_valid = 1'b0;
+    victim_if.look_hold_set = '0;
+    victim_if.look_next_valid = 1'b0;
+    victim_if.look_next_set = '0;
+    victim_if.advance = 1'b0;
+    victim_if.append_valid = 1'b0;
+    victim_if.append_slot = '0;
     res_if.force_valid = '0;
     res_if.force_slot = '0;
     victim_if.req_valid = 1'b0;
@@ -596,15 +619,12 @@ module tb_fill_engine #(
             && !blocked(
             line_of_slot(slot)
         )) begin
-          recalls[index].state = RC_PRESENT;
-          recalls[index].slot  = zam_slot_t'(slot);
-          recalls[index].line  = line_of_slot(slot);
-          recalls[index].tag   = -1;
-          for (int bank = 0; bank < ZAM_WORDS; bank++) begin
-            recalls[index].data[bank*ZAM_WORD_W+:ZAM_WORD_W] = bank_mem[bank][slot];
-          end
-          recalls[index].poison = slot_poison[slot];
-          slot_state[slot] = ZAM_SLOT_DRAINING;
+          // idle line, drained from the next cycle
+          recalls[index].state = RC_ACCEPTED;
+          recalls[index].slot = zam_slot_t'(slot);
+          recalls[index].line = line_of_slot(slot);
+          recalls[index].tag = -1;
+          recalls[index].countdown = 1;
           return;
         end
       end
@@ -639,14 +659,31 @@ module tb_fill_engine #(
     end
     rst_n = 1'b1;
 
+    // what the snapshot registers took at the last edge
+    appended_last = victim_if.append_valid;
+    appended_last_slot = int'(victim_if.append_slot);
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      snap_state[slot] = dir_if.state[slot];
+      snap_tag[slot] = dir_if.tag[slot];
+      snap_watched[slot] = slot_watched[slot];
+      snap_busy[slot] = victim_if.slot_busy[slot]
+          || (victim_if.append_valid && int'(victim_if.append_slot) == slot);
+    end
+    for (int set = 0; set < ZAM_SETS; set++) snap_plru[set] = dir_if.plru[set];
+
     // tracker chains and watchers
+    // An idle line gets a chain only through a hit in A2, which the tracker
+    // marks as appended one cycle before the slot reads busy.
+    victim_if.append_valid = 1'b0;
+    victim_if.append_slot = zam_slot_t'($urandom());
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
       busy[slot] = cycle < busy_until[slot];
-      if (slot_state[slot] == ZAM_SLOT_VALID && !busy[slot] && chance(
+      if (slot_state[slot] == ZAM_SLOT_VALID && !busy[slot] && !victim_if.append_valid && chance(
               knobs.random_busy_percent
           )) begin
-        busy_until[slot] = cycle + $urandom_range(knobs.busy_max + 1);
-        busy[slot] = 1'b1;
+        busy_until[slot] = cycle + 1 + $urandom_range(knobs.busy_max + 1);
+        victim_if.append_valid = 1'b1;
+        victim_if.append_slot = zam_slot_t'(slot);
       end
       if (chance(1)) watched[slot] = chance(30);
     end
@@ -720,24 +757,14 @@ module tb_fill_engine #(
     res_if.force_valid[0] = forcing;
     if (forcing) res_if.force_slot[0] = zam_slot_t'(forced_slot);
 
-    // new request unless the last one is still held, or the one named a cycle ahead
+    // the held op stays in A2, otherwise the op named from A1 moves in
     if (!request_valid && next_valid) begin
       request_valid = !resident.exists(next_line);
       request_line = next_line;
       next_valid = 1'b0;
-    end else if (!request_valid && !look_mode && chance(
-            knobs.request_percent
-        ) && fills_open() < knobs.outstanding_limit) begin
-      request_valid = new_line(request_line);
     end
-
-    // what the snapshot registers took at the last edge
-    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-      snap_state[slot] = dir_if.state[slot];
-      snap_tag[slot] = dir_if.tag[slot];
-      snap_watched[slot] = slot_watched[slot];
-    end
-    for (int set = 0; set < ZAM_SETS; set++) snap_plru[set] = dir_if.plru[set];
+    stage_valid = request_valid;
+    stage_line  = request_line;
 
     // DUT-facing copies
     victim_if.req_valid = request_valid;
@@ -860,31 +887,66 @@ module tb_fill_engine #(
     int set;
     int slot;
 
-    bit snapshot;
+    bit named;
+    bit was_granted;
+    int was_slot;
 
-    snapshot = look_sent && look_sent_set == int'(request_line[ZAM_SET_W-1:0]);
-    granted_last = 1'b0;
-    if (!request_valid) return;
-    reference_victim(request_line, snapshot, found, way, victim);
-    expect_grant = found && (!victim || table_count() + TableReserve < ZAM_WB_ENTRIES);
+    was_granted = granted_last;
+    was_slot = granted_slot;
+    if (!request_valid) begin
+      granted_last = 1'b0;
+      held_run = 0;
+      return;
+    end
     set = int'(request_line[ZAM_SET_W-1:0]);
+
+    // A request whose set was not named in the previous cycle has no
+    // snapshot and gets no grant.
+    if (named_advance) named = named_next_valid && named_next_set == set;
+    else named = named_hold_valid && named_hold_set == set;
+    if (!named) begin
+      granted_last = 1'b0;
+      check(!victim_if.grant, $sformatf("grant for set %0d without its snapshot", set));
+      missing_holds++;
+      held_run++;
+      return;
+    end
+
+    reference_victim(request_line, found, way, victim);
+    granted_last = 1'b0;
+    expect_grant = found && (!victim || table_count() + TableReserve < ZAM_WB_ENTRIES);
     slot = set * ZAM_WAYS + way;
     check(victim_if.grant == expect_grant, $sformatf(
           "grant %0d expected %0d for set %0d", victim_if.grant, expect_grant, set));
     if (!victim_if.grant || !expect_grant) begin
       hold_cycles++;
+      if (found) table_holds++;
+      held_run++;
       return;
     end
     check(victim_if.slot == zam_slot_t'(slot), $sformatf(
           "victim slot %0d expected %0d", victim_if.slot, slot));
     check(victim_if.victim_valid == victim, "victim valid");
     if (victim) check(victim_if.victim_line_addr == line_of_slot(slot), "victim line address");
+    check(!busy[slot] && !in_fill[slot] && (slot_state[slot] == ZAM_SLOT_INVALID
+          || slot_state[slot] == ZAM_SLOT_VALID), $sformatf(
+          "grant of slot %0d, which is busy in the grant cycle", slot));
 
     // commit
     if (cycle == first_cycle_grant) first_cycle_grant = -1;
     grants++;
-    if (snapshot) snapshot_grants++;
-    else live_grants++;
+    if (named_advance) next_grants++;
+    else hold_grants++;
+    if (held_run >= 3) long_holds_granted++;
+    if (was_granted && was_slot / ZAM_WAYS == set) same_set_grants++;
+    if (appended_last && appended_last_slot / ZAM_WAYS == set) appends_masked++;
+    for (int index = 0; index < ZAM_RECALLS; index++) begin
+      if (recalls[index].state != RC_IDLE && recalls[index].start == cycle - 1
+          && int'(recalls[index].slot) / ZAM_WAYS == set && int'(recalls[index].slot) != slot) begin
+        recalls_in_snapshot++;
+      end
+    end
+    held_run = 0;
     granted_last = 1'b1;
     granted_slot = slot;
 
@@ -1263,28 +1325,31 @@ module tb_fill_engine #(
     end
   endtask
 
-  // NEXT SET FOR THE SNAPSHOT
-  // A held op stays in the request cycle. Otherwise the next op is drawn now,
-  // one cycle before it is requested. A wrong set now and then makes the
-  // engine fall back to reading the ways live.
+  // SETS FOR THE SNAPSHOT
+  // The op in A2 and the op in A1 are both named, and A2 advances when it
+  // was empty or its op was granted. A new op is drawn into A1 whenever A1 is
+  // free. Now and then a wrong set is named, which must hold the request.
   task automatic look_ahead();
-    look_sent = 1'b0;
-    look_mode = chance(knobs.look_percent);
-    if (look_mode) begin
-      if (request_valid) begin
-        look_sent = 1'b1;
-        look_sent_set = int'(request_line[ZAM_SET_W-1:0]);
-      end else if (chance(
-              knobs.request_percent
-          ) && fills_open() < knobs.outstanding_limit && new_line(next_line)) begin
-        next_valid = 1'b1;
-        look_sent = 1'b1;
-        look_sent_set = int'(next_line[ZAM_SET_W-1:0]);
-      end
-      if (look_sent && chance(3)) look_sent_set = $urandom_range(ZAM_SETS - 1);
+    if (!next_valid && chance(knobs.request_percent) && fills_open() < knobs.outstanding_limit)
+      begin
+      next_valid = new_line(next_line);
     end
-    victim_if.look_valid = look_sent;
-    victim_if.look_set = look_sent ? ZAM_SET_W'(look_sent_set) : ZAM_SET_W'($urandom());
+    named_advance = !request_valid;
+    named_hold_valid = stage_valid;
+    named_hold_set = int'(stage_line[ZAM_SET_W-1:0]);
+    named_next_valid = next_valid;
+    named_next_set = int'(next_line[ZAM_SET_W-1:0]);
+    if (named_hold_valid && named_next_valid) begin
+      if (named_hold_set == named_next_set) candidate_same_sets++;
+      else candidate_other_sets++;
+    end
+    if (chance(knobs.wrong_set_percent)) named_hold_set = $urandom_range(ZAM_SETS - 1);
+    if (chance(knobs.wrong_set_percent)) named_next_set = $urandom_range(ZAM_SETS - 1);
+    victim_if.advance = named_advance;
+    victim_if.look_hold_valid = named_hold_valid;
+    victim_if.look_hold_set = ZAM_SET_W'(named_hold_set);
+    victim_if.look_next_valid = named_next_valid;
+    victim_if.look_next_set = ZAM_SET_W'(named_next_set);
   endtask
 
   // FORCED SLOT
@@ -1384,7 +1449,7 @@ module tb_fill_engine #(
     value.exact_timing = 1'b0;
     value.paired_last_beats = 1'b0;
     value.check_reuse = 1'b0;
-    value.look_percent = 90;
+    value.wrong_set_percent = 3;
     value.force_percent = 5;
     return value;
   endfunction
@@ -1406,7 +1471,7 @@ module tb_fill_engine #(
     value.random_busy_percent = 0;
     value.exact_timing = 1'b1;
     value.check_reuse = 1'b1;
-    value.look_percent = 100;
+    value.wrong_set_percent = 0;
     value.force_percent = 0;
     return value;
   endfunction
@@ -1434,6 +1499,7 @@ module tb_fill_engine #(
     measured_write_backs = 0;
     stalled_beats = 0;
     hold_cycles = 0;
+    table_holds = 0;
     run(periods * MeasurePeriod);
     measuring = 1'b0;
     request_rate = real'(measured_requests) / real'(measured_cycles);
@@ -1441,7 +1507,8 @@ module tb_fill_engine #(
     write_back_rate = real'(measured_write_backs) / real'(measured_cycles);
     $display("%s: %0d cycles, ReadUniques %0.4f, fills %0.4f, write-backs %0.4f per cycle,", name,
              measured_cycles, request_rate, fill_rate, write_back_rate,
-             " %0d set-full hold cycles, %0d stalled beats", hold_cycles, stalled_beats);
+             " %0d hold cycles (%0d for the table), %0d stalled beats", hold_cycles, table_holds,
+             stalled_beats);
     if (require) begin
       check(fill_rate >= 0.78, $sformatf("%s fill rate %0.4f", name, fill_rate));
       check(write_back_rate >= 0.78, $sformatf("%s write-back rate %0.4f", name, write_back_rate));
@@ -1473,8 +1540,15 @@ module tb_fill_engine #(
     poisoned_write_backs = 0;
     reuse_checks = 0;
     beats_before_readout = 0;
-    snapshot_grants = 0;
-    live_grants = 0;
+    hold_grants = 0;
+    next_grants = 0;
+    missing_holds = 0;
+    long_holds_granted = 0;
+    same_set_grants = 0;
+    candidate_same_sets = 0;
+    candidate_other_sets = 0;
+    appends_masked = 0;
+    recalls_in_snapshot = 0;
     recall_skips = 0;
     recalls_behind_victim = 0;
     forced_count = 0;
@@ -1491,14 +1565,14 @@ module tb_fill_engine #(
     knobs = random_knobs();
     model_reset();
 
-    // Reset, then a victim request in the first cycle after it
+    // Reset, then an op in A1 in the first cycle after it, granted in the second
     rst_n = 1'b0;
     drive_quiet();
     apply_reset(3);
-    first_cycle_grant = cycle;
+    first_cycle_grant = cycle + 1;
     knobs.request_percent = 100;
-    run(1);
-    check(first_cycle_grant == -1, "no grant in the first cycle after reset");
+    run(2);
+    check(first_cycle_grant == -1, "no grant in the second cycle after reset");
     knobs = random_knobs();
 
     // Random traffic with backpressure, poison and recalls
@@ -1520,17 +1594,34 @@ module tb_fill_engine #(
     // Reset in mid-traffic
     run(500);
     apply_reset(2);
-    first_cycle_grant = cycle;
+    first_cycle_grant = cycle + 1;
     knobs.request_percent = 100;
-    run(1);
-    check(first_cycle_grant == -1, "no grant in the first cycle after a mid-traffic reset");
+    run(2);
+    check(first_cycle_grant == -1, "no grant in the second cycle after a mid-traffic reset");
     knobs.request_percent = 70;
     run(3000);
 
-    // A tracker that never names the next set
-    knobs.look_percent = 0;
+    // Reset while an op is held in A2, with all of its set busy
+    knobs.set_count = 1;
+    knobs.busy_max = 30;
+    knobs.random_busy_percent = 20;
+    begin
+      int waited;
+      waited = 0;
+      while (!(request_valid && held_run >= 2) && waited < 2000) begin
+        run(1);
+        waited++;
+      end
+      check(request_valid && held_run >= 2, "no op held in A2 before the reset");
+    end
+    apply_reset(2);
+    knobs = random_knobs();
+    first_cycle_grant = cycle + 1;
+    knobs.request_percent = 100;
+    run(2);
+    check(first_cycle_grant == -1, "no grant in the second cycle after a reset with an op in A2");
+    knobs.request_percent = 70;
     run(2000);
-    knobs.look_percent = 90;
 
     // Victim readouts held back by bank traffic while fills return
     read_stall = 1'b1;
@@ -1548,14 +1639,6 @@ module tb_fill_engine #(
     measure("miss stream, ports free", 3000, 250, 1'b1);
     drain(300);
     final_checks("miss stream");
-
-    // Miss stream with a tracker that never names the next set
-    apply_reset(2);
-    knobs = stream_knobs(100, 1'b1);
-    knobs.look_percent = 0;
-    measure("miss stream, no look-ahead", 3000, 250, 1'b1);
-    drain(300);
-    final_checks("miss stream, no look-ahead");
 
     // Miss stream with the RMW pipeline taking a tenth of the bank ports
     apply_reset(2);
@@ -1598,14 +1681,30 @@ module tb_fill_engine #(
     check(poisoned_write_backs > 10, "too few poisoned write-backs");
     check(reuse_checks > 100, "MSHR reuse never checked");
     check(beats_before_readout > 10, "no fill beat arrived before its victim readout");
-    check(snapshot_grants > 1000 && live_grants > 1000, $sformatf(
-          "%0d grants from the snapshot and %0d from live ways", snapshot_grants, live_grants));
-    check(recall_skips > 10, $sformatf("only %0d grants passed over a recalled way", recall_skips));
+    check(hold_grants > 100 && next_grants > 1000, $sformatf(
+          "%0d grants from the held op's snapshot and %0d from the entering op's", hold_grants,
+          next_grants));
+    check(missing_holds > 20, $sformatf("only %0d requests without a snapshot", missing_holds));
+    check(long_holds_granted > 10 && same_set_grants > 100 && appends_masked > 10, $sformatf(
+          "%0d grants after long holds, %0d in the set just granted, %0d past an appended way",
+          long_holds_granted, same_set_grants, appends_masked));
+    check(candidate_same_sets > 100 && candidate_other_sets > 100, $sformatf(
+          "A1 and A2 in one set %0d times and apart %0d times", candidate_same_sets,
+          candidate_other_sets));
+    check(recall_skips > 10 && recalls_in_snapshot > 0, $sformatf(
+          "%0d grants past a recalled way, %0d with the recall from the snapshot cycle",
+          recall_skips, recalls_in_snapshot));
     check(forced_count > 20 && forced_read_seen && forced_fill_seen, $sformatf(
           "%0d forced slots, read wait seen %0d, fill wait seen %0d", forced_count,
           forced_read_seen, forced_fill_seen));
-    $display("%0d snapshot grants, %0d live grants, %0d grants past a recalled way,",
-             snapshot_grants, live_grants, recall_skips,
+    $display("%0d grants from the held op, %0d from the entering op, %0d held without a snapshot,",
+             hold_grants, next_grants, missing_holds,
+             " %0d after three or more held cycles, %0d in the set just granted,",
+             long_holds_granted, same_set_grants,
+             " %0d past an appended way, A1 and A2 in one set %0d and apart %0d,", appends_masked,
+             candidate_same_sets, candidate_other_sets);
+    $display("%0d grants past a recalled way, %0d with the recall from the snapshot cycle,",
+             recall_skips, recalls_in_snapshot,
              " %0d recalls behind a victim in their acceptance cycle,", recalls_behind_victim,
              " %0d forced slots, longest force %0d cycles", forced_count, forced_latency_max);
     $display("%0d grants, %0d victims, %0d table waits, %0d recall write-backs, %0d refills,",
