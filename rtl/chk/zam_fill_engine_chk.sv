@@ -216,18 +216,17 @@ module zam_fill_engine_chk
 
   // The grant comes from the snapshot of the set named for this op in the
   // previous cycle, never from the ways as they are now.
+  logic                 named_valid_q;
+  logic [ZAM_SET_W-1:0] named_set_q;
+
+  always_ff @(posedge clk_i) begin
+    named_valid_q <= rst_ni && (advance ? look_next_valid : look_hold_valid);
+    named_set_q   <= advance ? look_next_set : look_hold_set;
+  end
+
   a_grant_has_snapshot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant |-> $past(
-      advance
-  ) ? $past(
-      look_next_valid
-  ) && ($past(
-      look_next_set
-  ) == slot[ZAM_SLOT_W-1-:ZAM_SET_W]) : $past(
-      look_hold_valid
-  ) && ($past(
-      look_hold_set
-  ) == slot[ZAM_SLOT_W-1-:ZAM_SET_W]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant |-> named_valid_q && (named_set_q == slot[ZAM_SLOT_W-1-:ZAM_SET_W]));
 
   a_grant_not_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,8 +19,8 @@ module zam_tracker_chk
     input logic                       look_next_valid_i,
     input logic       [ZAM_SET_W-1:0] look_next_set_i,
     input logic                       look_advance_i,
-    input logic                       look_append_valid_i,
-    input zam_slot_t                  look_append_slot_i,
+    input logic                       hit_mark_i,
+    input zam_slot_t                  hit_mark_slot_i,
     input logic                       link_valid_i,
     input zam_slot_t                  link_slot_i,
     input logic                       victim_req_i,
@@ -210,30 +210,24 @@ module zam_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       look_advance_i == (!stage_valid_i || link_valid_i));
 
-  a_look_append :
+  a_hit_mark :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      look_append_valid_i == (stage_valid_i && stage_hit_i)
-      && (!look_append_valid_i || look_append_slot_i == stage_slot_i));
+      hit_mark_i == (stage_valid_i && stage_hit_i)
+      && (!hit_mark_i || hit_mark_slot_i == stage_slot_i));
 
   // The op asking for a victim was named one cycle earlier as the held op or
   // as the op entering A2, so the fill engine always has its snapshot.
+  logic                 named_valid_q;
+  logic [ZAM_SET_W-1:0] named_set_q;
+
+  always_ff @(posedge clk_i) begin
+    named_valid_q <= rst_ni && (look_advance_i ? look_next_valid_i : look_hold_valid_i);
+    named_set_q   <= look_advance_i ? look_next_set_i : look_hold_set_i;
+  end
+
   a_request_has_snapshot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_req_i |-> $past(
-      look_advance_i
-  ) ? $past(
-      look_next_valid_i
-  ) && $past(
-      look_next_set_i
-  ) == zam_set_of(
-      stage_line_addr_i
-  ) : $past(
-      look_hold_valid_i
-  ) && $past(
-      look_hold_set_i
-  ) == zam_set_of(
-      stage_line_addr_i
-  ));
+      victim_req_i |-> named_valid_q && (named_set_q == zam_set_of(stage_line_addr_i)));
 
   a_one_line_one_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -377,8 +371,8 @@ module zam_tracker_chk
   a_reset_quiet :
   assert property (@(posedge clk_i)
       !rst_ni |-> !chain_ready_i && !victim_req_i && !alloc_valid_i && !append_valid_i &&
-      !link_valid_i && !look_hold_valid_i && !look_next_valid_i &&
-      !look_append_valid_i && !issue_valid_i && !pass_valid_i && !refill_valid_i);
+      !link_valid_i && !look_hold_valid_i && !look_next_valid_i && !hit_mark_i &&
+      !issue_valid_i && !pass_valid_i && !refill_valid_i);
 
 endmodule
 
@@ -393,13 +387,13 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .stage_line_addr_i (second_req_q.line_addr),
     .stage_hit_i       (second_hit_q),
     .stage_slot_i      (second_slot_q),
-    .look_hold_valid_i  (victim.look_hold_valid),
-    .look_hold_set_i    (victim.look_hold_set),
-    .look_next_valid_i  (victim.look_next_valid),
-    .look_next_set_i    (victim.look_next_set),
-    .look_advance_i     (victim.advance),
-    .look_append_valid_i(victim.append_valid),
-    .look_append_slot_i (victim.append_slot),
+    .look_hold_valid_i (victim.look_hold_valid),
+    .look_hold_set_i   (victim.look_hold_set),
+    .look_next_valid_i (victim.look_next_valid),
+    .look_next_set_i   (victim.look_next_set),
+    .look_advance_i    (victim.advance),
+    .hit_mark_i        (victim.append_valid),
+    .hit_mark_slot_i   (victim.append_slot),
     .link_valid_i      (link),
     .link_slot_i       (link_slot),
     .victim_req_i      (victim.req_valid),
