@@ -209,33 +209,41 @@ The unit holds a line from the acceptance of its last fill beat until the acknow
 Victim stage
 ------------
 
-Victim choice is split over the two append cycles, and the choice cycle reads no way state from the directory. In every cycle the tracker names two candidate sets:
+Victim choice is split over the two append cycles, and the choice cycle reads no way state from the directory. In every cycle the tracker names two candidate sets and marks the slots that change:
 
 .. list-table::
    :header-rows: 1
 
    * - Signal
      - Source
-     - Asked for in the next cycle when
+     - Meaning for the next cycle
    * - ``look_hold_valid``, ``look_hold_set``
      - op register of A2
-     - A2 holds
+     - set asked for if A2 holds
    * - ``look_next_valid``, ``look_next_set``
      - head of the ingress chain queue, the op in A1
-     - A2 advances
+     - set asked for if A2 advances
    * - ``advance``
      - A2 is empty or links in this cycle
-     - selects between the two
+     - picks one of the two sets
+   * - ``append_valid``, ``append_slot``
+     - A2 flops, op with a hit
+     - the slot has a chain
+   * - ``free_valid``, ``free_slot``
+     - retire at the write stage
+     - the slot is idle
 
 In that cycle, the snapshot cycle, the fill engine registers the eight ways of both sets and ``advance``. Per way it keeps the invalid bit, a state-busy bit (need-fill, filling or draining), the tracker's busy bit, the watched bit, the tag and a recalled bit, and per set the pLRU bits. In the next cycle, the choice cycle, the registered ``advance`` picks the snapshot of the op now in A2, and the choice runs on that snapshot alone. The other snapshot is dropped.
 
-The snapshot shows the state at the start of the snapshot cycle. The events of that cycle that make a way busy are applied as corrections:
+The snapshot shows the state at the start of the snapshot cycle. The events of that cycle that change a way are applied as corrections:
 
 - A grant in the snapshot cycle. Its slot is registered, and in the choice cycle the way is masked when the slot lies in the chosen set. Two misses on one set in consecutive cycles therefore never take one way.
-- A hit in A2 in the snapshot cycle, which links its op into the slot at the end of that cycle. The tracker drives ``append_valid`` and ``append_slot`` from the A2 flops, and the fill engine ORs the match into the busy bit as it registers it. A hit that does not link because its slot is released keeps the way masked for one cycle, which is harmless.
+- A hit in A2 in the snapshot cycle, which links its op into the slot at the end of that cycle. The fill engine ORs ``append_slot`` into the busy bit as it registers it. A hit that does not link because its slot is released keeps the way masked for one cycle, which is harmless.
+- The last pass of a slot retiring in the snapshot cycle. The tracker raises ``free_valid`` when the retiring slot has an empty chain, no first pass owed and no younger pass at P0 to P4. Every pass retires exactly five cycles after P0, so the tracker keeps the slots of the passes at P1 to P4 in a short shift register. The fill engine clears the busy bit of that slot as it registers it. The tracker checker asserts that a marked slot is idle in the next cycle unless an op links into it in the marking cycle.
+- A fill that completes in the snapshot cycle (``ready_valid``). The slot is registered as valid and not busy in state, so it is offered as soon as its chain is done.
 - Recalls. Every recall entry valid in the snapshot cycle, including one accepted in it, is compared with the tags of both sets, and an occupied way whose line matches is registered as recalled. The mask holds from the cycle after acceptance until one cycle after the entry is freed.
 
-No other event makes an idle way busy within one cycle. Issue and passes need a chain, a first pass is owed only on a slot that is filling, a drain starts at the earliest two cycles after its recall is accepted, and a refill returns a slot that still has a chain. A way that becomes free in the snapshot cycle (its last pass retires or its drain releases it) is offered one cycle later. The watched bit and the pLRU bits are taken as they were in the snapshot cycle, because they only rank the candidates.
+No other event makes an idle way busy within one cycle. Issue and passes need a chain, a first pass is owed only on a slot that is filling, a drain starts at the earliest two cycles after its recall is accepted, and a refill returns a slot that still has a chain. A slot freed by a drain is still masked by its recall, and is offered one cycle after the recall entry is freed. The watched bit and the pLRU bits are taken as they were in the snapshot cycle, because they only rank the candidates.
 
 A held op is evaluated again in every cycle. While A2 holds, ``look_hold_set`` names the same set, so each choice runs on a snapshot one cycle old with the same corrections.
 

@@ -1,4 +1,4 @@
-// Victim way choice for a missing line, from snapshots of both candidate sets taken one cycle ahead.
+// Victim way choice for a missing line, from snapshots of both candidate sets.
 module zam_fill_victim
   import zam_pkg::*;
 (
@@ -13,6 +13,10 @@ module zam_fill_victim
     input logic                      advance_i,
     input logic                      append_valid_i,
     input zam_slot_t                 append_slot_i,
+    input logic                      free_valid_i,
+    input zam_slot_t                 free_slot_i,
+    input logic                      ready_valid_i,
+    input zam_slot_t                 ready_slot_i,
 
     // REQUEST FROM THE APPEND STAGE
     input  logic           req_valid_i,
@@ -71,9 +75,9 @@ module zam_fill_victim
   logic                                      way_found;
 
   // SNAPSHOT CYCLE
-  // Both sets that the next request can be in are registered. A hit in A2
-  // links at the end of this cycle and a recall entry may be new in it, so
-  // both are folded into the blocked bits here rather than read later.
+  // Both sets that the next request can be in are registered. The events of
+  // this cycle are folded into the registered bits: a hit in A2 links, a new
+  // recall entry, a slot whose last pass retires and a fill that completes.
   assign look_set[HOLD] = look_hold_set_i;
   assign look_set[NEXT] = look_next_set_i;
 
@@ -87,19 +91,23 @@ module zam_fill_victim
         logic            state_busy;
         logic            appended;
         logic            recalled;
+        logic            freed;
+        logic            filled;
 
         slot = {look_set[candidate], ZAM_WAY_W'(index)};
         state = state_i[slot];
-        state_busy = (state != ZAM_SLOT_INVALID) && (state != ZAM_SLOT_VALID);
+        filled = ready_valid_i && (ready_slot_i == slot);
+        state_busy = (state != ZAM_SLOT_INVALID) && (state != ZAM_SLOT_VALID) && !filled;
         appended = append_valid_i && (append_slot_i == slot);
+        freed = free_valid_i && (free_slot_i == slot);
         recalled = 1'b0;
         for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
           recalled = recalled || (recall_valid_i[entry]
               && (recall_line_addr_i[entry] == {tag_i[slot], look_set[candidate]}));
         end
 
-        snap_d[candidate].invalid[index] = state == ZAM_SLOT_INVALID;
-        snap_d[candidate].blocked[index] = slot_busy_i[slot] || state_busy || appended
+        snap_d[candidate].invalid[index] = (state == ZAM_SLOT_INVALID) && !filled;
+        snap_d[candidate].blocked[index] = (slot_busy_i[slot] && !freed) || state_busy || appended
             || ((state != ZAM_SLOT_INVALID) && recalled);
         snap_d[candidate].watched[index] = slot_watched_i[slot];
         snap_d[candidate].tag[index] = tag_i[slot];

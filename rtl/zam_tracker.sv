@@ -292,6 +292,40 @@ module zam_tracker
   assign dir.touch_valid = pass.valid;
   assign dir.touch_slot = pass_slot_q;
 
+  // LAST PASS OF A SLOT
+  // A retire frees its slot only when no younger pass of the slot is behind
+  // it. Every pass retires exactly ZAM_STAGE_WRITE cycles after P0, so the
+  // passes at P0 to P4 are compared with the retiring slot.
+  localparam int unsigned TRAIL = ZAM_STAGE_WRITE - 1;
+
+  logic      [TRAIL-1:0] trail_valid_q;  // passes at P1 to P4
+  zam_slot_t [TRAIL-1:0] trail_slot_q;
+  logic                  younger_pass;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      trail_valid_q <= '0;
+    end else begin
+      trail_valid_q <= {trail_valid_q[TRAIL-2:0], pass.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    trail_slot_q <= {trail_slot_q[TRAIL-2:0], pass_slot_q};
+  end
+
+  always_comb begin
+    younger_pass = pass.valid && (pass_slot_q == pass.retire_slot);
+    for (int stage = 0; stage < TRAIL; stage++) begin
+      younger_pass = younger_pass
+          || (trail_valid_q[stage] && (trail_slot_q[stage] == pass.retire_slot));
+    end
+  end
+
+  assign victim.free_valid = pass.retire_valid && !younger_pass
+      && !chain_valid[pass.retire_slot] && !first_pass_owed_o[pass.retire_slot];
+  assign victim.free_slot = pass.retire_slot;
+
   // REFILL
   zam_tracker_refill u_refill (
       .clk_i           (clk_i),

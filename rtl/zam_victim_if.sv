@@ -13,6 +13,10 @@ interface zam_victim_if
   logic                 append_valid;
   zam_slot_t            append_slot;
 
+  // LAST PASS OF A SLOT RETIRES, THE SLOT IS IDLE FROM THE NEXT CYCLE
+  logic                 free_valid;
+  zam_slot_t            free_slot;
+
   // REQUEST AND GRANT
   logic                 req_valid;
   zam_line_addr_t       req_line_addr;
@@ -32,6 +36,8 @@ interface zam_victim_if
       output advance,
       output append_valid,
       output append_slot,
+      output free_valid,
+      output free_slot,
       output req_valid,
       output req_line_addr,
       input grant,
@@ -49,6 +55,8 @@ interface zam_victim_if
       input advance,
       input append_valid,
       input append_slot,
+      input free_valid,
+      input free_slot,
       input req_valid,
       input req_line_addr,
       output grant,

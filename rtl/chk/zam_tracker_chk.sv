@@ -21,6 +21,8 @@ module zam_tracker_chk
     input logic                       look_advance_i,
     input logic                       hit_mark_i,
     input zam_slot_t                  hit_mark_slot_i,
+    input logic                       free_mark_i,
+    input zam_slot_t                  free_mark_slot_i,
     input logic                       link_valid_i,
     input zam_slot_t                  link_slot_i,
     input logic                       victim_req_i,
@@ -229,6 +231,22 @@ module zam_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_req_i |-> named_valid_q && (named_set_q == zam_set_of(stage_line_addr_i)));
 
+  // A slot marked free is idle in the next cycle unless an op links into it
+  // in the marking cycle.
+  logic      free_mark_q;
+  zam_slot_t free_mark_slot_q;
+  logic      free_linked_q;
+
+  always_ff @(posedge clk_i) begin
+    free_mark_q      <= rst_ni && free_mark_i;
+    free_mark_slot_q <= free_mark_slot_i;
+    free_linked_q    <= link_valid_i && (link_slot_i == free_mark_slot_i);
+  end
+
+  a_free_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_mark_q && !free_linked_q |-> !slot_busy_i[free_mark_slot_q]);
+
   a_one_line_one_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       link_valid_i && last_link_q && (stage_line_addr_i == last_line_q) |->
@@ -394,6 +412,8 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .look_advance_i    (victim.advance),
     .hit_mark_i        (victim.append_valid),
     .hit_mark_slot_i   (victim.append_slot),
+    .free_mark_i       (victim.free_valid),
+    .free_mark_slot_i  (victim.free_slot),
     .link_valid_i      (link),
     .link_slot_i       (link_slot),
     .victim_req_i      (victim.req_valid),

@@ -3,7 +3,7 @@ module tb_tracker;
   import zam_pkg::*;
 
   localparam int MAX_LINES = 128;
-  localparam int RETIRE_DELAY = 6;
+  localparam int RETIRE_DELAY = ZAM_STAGE_WRITE;  // the line buffer retires at its write stage
   localparam int RING = 8;
   localparam int DRAIN_LIMIT = 20000;
 
@@ -201,6 +201,7 @@ module tb_tracker;
   int candidate_same_sets = 0;  // A1 and A2 named with one set
   int candidate_other_sets = 0;
   int resets_with_staged = 0;
+  int free_marks = 0;  // slots marked idle from the next cycle
   int allocations_over_valid = 0;
   longint link_cycles[$];
   int max_group = 0;
@@ -958,6 +959,7 @@ module tb_tracker;
       if (victim.look_hold_set == victim.look_next_set) candidate_same_sets++;
       else candidate_other_sets++;
     end
+    free_marks += int'(victim.free_valid);
     look_prev_advance = victim.advance;
     look_prev_hold_valid = victim.look_hold_valid;
     look_prev_hold_set = victim.look_hold_set;
@@ -1974,7 +1976,7 @@ module tb_tracker;
              snapshot_requests, long_holds_granted,
              " %0d in the set granted just before, A1 and A2 in one set %0d and apart %0d,",
              same_set_misses, candidate_same_sets, candidate_other_sets,
-             " %0d resets with an op in A2", resets_with_staged);
+             " %0d resets with an op in A2, %0d slots marked free", resets_with_staged, free_marks);
     $display("%s: %0d appends, %0d passes, %0d merged, %0d hold cycles, %0d recalls, %0d checks",
              test_name, appends, passes, merged_members, hold_cycles, recalls_done, checks);
     if (errors == 0) $display("PASS %s", test_name);
