@@ -256,6 +256,9 @@ module tb_fill_engine #(
   int recalls_in_snapshot;  // grants in a set with a recall accepted in the snapshot cycle
   bit appended_last;
   int appended_last_slot;
+  bit ready_last;  // fill completed in the previous cycle
+  int ready_last_slot;
+  int free_marks;
   int recall_skips;
   int recalls_behind_victim;
 
@@ -524,6 +527,8 @@ module tb_fill_engine #(
     victim_if.advance = 1'b0;
     victim_if.append_valid = 1'b0;
     victim_if.append_slot = '0;
+    victim_if.free_valid = 1'b0;
+    victim_if.free_slot = '0;
     res_if.force_valid = '0;
     res_if.force_slot = '0;
     victim_if.req_valid = 1'b0;
@@ -664,20 +669,23 @@ module tb_fill_engine #(
     appended_last_slot = int'(victim_if.append_slot);
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
       snap_state[slot] = dir_if.state[slot];
+      if (ready_last && ready_last_slot == slot) snap_state[slot] = ZAM_SLOT_VALID;
       snap_tag[slot] = dir_if.tag[slot];
       snap_watched[slot] = slot_watched[slot];
-      snap_busy[slot] = victim_if.slot_busy[slot]
+      snap_busy[slot] = (victim_if.slot_busy[slot]
+          && !(victim_if.free_valid && int'(victim_if.free_slot) == slot))
           || (victim_if.append_valid && int'(victim_if.append_slot) == slot);
     end
     for (int set = 0; set < ZAM_SETS; set++) snap_plru[set] = dir_if.plru[set];
 
     // tracker chains and watchers
-    // An idle line gets a chain only through a hit in A2, which the tracker
-    // marks as appended one cycle before the slot reads busy.
+    // A slot holds the chain of its missing op while it fills. An idle line
+    // gets a chain only through a hit in A2, which the tracker marks as
+    // appended one cycle before the slot reads busy.
     victim_if.append_valid = 1'b0;
     victim_if.append_slot = zam_slot_t'($urandom());
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-      busy[slot] = cycle < busy_until[slot];
+      busy[slot] = cycle < busy_until[slot] || in_fill[slot];
       if (slot_state[slot] == ZAM_SLOT_VALID && !busy[slot] && !victim_if.append_valid && chance(
               knobs.random_busy_percent
           )) begin
@@ -1388,11 +1396,31 @@ module tb_fill_engine #(
     end
   endtask
 
+  // The tracker marks the slot whose last pass retires, one a cycle, so the
+  // snapshot can offer it in the cycle its busy bit falls.
+  task automatic mark_free();
+    int start = $urandom_range(ZAM_SLOTS - 1);
+    victim_if.free_valid = 1'b0;
+    victim_if.free_slot = zam_slot_t'($urandom());
+    for (int offset = 0; offset < ZAM_SLOTS; offset++) begin
+      int slot = (start + offset) % ZAM_SLOTS;
+      if (victim_if.slot_busy[slot] && !(cycle + 1 < busy_until[slot]) && !in_fill[slot]) begin
+        victim_if.free_valid = 1'b1;
+        victim_if.free_slot = zam_slot_t'(slot);
+        free_marks++;
+        break;
+      end
+    end
+  endtask
+
   task automatic observe();
     if (!rst_n) begin
       observe_reset();
+      ready_last = 1'b0;
       return;
     end
+    ready_last = res_if.ready_valid;
+    ready_last_slot = int'(res_if.ready_slot);
     observe_table();
     observe_victim();
     look_ahead();
@@ -1404,6 +1432,7 @@ module tb_fill_engine #(
     observe_write_lanes();
     observe_acknowledge();
     observe_recall();
+    mark_free();
     if (measuring) measured_cycles++;
   endtask
 
@@ -1549,6 +1578,7 @@ module tb_fill_engine #(
     candidate_other_sets = 0;
     appends_masked = 0;
     recalls_in_snapshot = 0;
+    free_marks = 0;
     recall_skips = 0;
     recalls_behind_victim = 0;
     forced_count = 0;
@@ -1688,6 +1718,7 @@ module tb_fill_engine #(
     check(long_holds_granted > 10 && same_set_grants > 100 && appends_masked > 10, $sformatf(
           "%0d grants after long holds, %0d in the set just granted, %0d past an appended way",
           long_holds_granted, same_set_grants, appends_masked));
+    check(free_marks > 1000, $sformatf("only %0d slots marked free", free_marks));
     check(candidate_same_sets > 100 && candidate_other_sets > 100, $sformatf(
           "A1 and A2 in one set %0d times and apart %0d times", candidate_same_sets,
           candidate_other_sets));
@@ -1703,6 +1734,7 @@ module tb_fill_engine #(
              long_holds_granted, same_set_grants,
              " %0d past an appended way, A1 and A2 in one set %0d and apart %0d,", appends_masked,
              candidate_same_sets, candidate_other_sets);
+    $display("%0d slots marked free a cycle ahead", free_marks);
     $display("%0d grants past a recalled way, %0d with the recall from the snapshot cycle,",
              recall_skips, recalls_in_snapshot,
              " %0d recalls behind a victim in their acceptance cycle,", recalls_behind_victim,
