@@ -100,6 +100,8 @@ module zam_fill_victim
         state_busy = (state != ZAM_SLOT_INVALID) && (state != ZAM_SLOT_VALID) && !filled;
         appended = append_valid_i && (append_slot_i == slot);
         freed = free_valid_i && (free_slot_i == slot);
+        // A recalled way is left to its recall, which drains it so that its
+        // watchers are woken with reason RECALL.
         recalled = 1'b0;
         for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
           recalled = recalled || (recall_valid_i[entry]
