@@ -98,7 +98,7 @@ An op in A2 holds in two cases, and it is evaluated again in every cycle that it
 - No way is free or the table is full. The set-full hold counter counts the cycle, and the next cycle asks again with the state of that cycle.
 - Its hit slot is released without refill in this cycle. The release was decided on a chain that did not include the op, so the op does not link. Its hit is cleared at the end of the cycle, and it asks for a victim in the next cycle.
 
-The chain queue is popped when A2 is empty or links in that cycle, so back-to-back ops move through at one per cycle and MSHR reuse is not lengthened. A recall accepted while an op sits in A1 or A2 reaches it through victim choice in A2, which sees the recall in its own cycle, and through the release rules above. A recall of a line that an op has already hit only blocks issue, and the op stays in the chain like any other.
+The chain queue is popped when A2 is empty or links in that cycle, so back-to-back ops move through at one per cycle and MSHR reuse is not lengthened. A recall accepted while an op sits in A1 or A2 reaches it through victim choice in A2, which masks recalls accepted up to its snapshot cycle (see Victim stage), and through the release rules above. A recall of a line that an op has already hit only blocks issue, and the op stays in the chain like any other.
 
 The victim interface is driven from the A2 flops. In every cycle the tracker also names the two sets that the next request can be in, together with ``advance``, and the fill engine registers the way state of both (see Victim stage). Both sets come from flops, so the snapshot registers never wait for the grant.
 
