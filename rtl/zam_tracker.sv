@@ -144,13 +144,16 @@ module zam_tracker
     end
   end
 
-  // Set of the op that occupies A2 in the next cycle, for the fill engine.
-  assign victim.look_valid = rst_ni && (!advance || chain.valid);
-  assign victim.look_set = advance ? zam_set_of(
-      chain.req.line_addr
-  ) : zam_set_of(
-      second_req_q.line_addr
-  );
+  // CANDIDATE SETS FOR THE VICTIM SNAPSHOT
+  // Both come from flops, so the fill engine can register them before the
+  // grant of this cycle is known.
+  assign victim.look_hold_valid = rst_ni && second_valid_q;
+  assign victim.look_hold_set = zam_set_of(second_req_q.line_addr);
+  assign victim.look_next_valid = rst_ni && chain.valid;
+  assign victim.look_next_set = zam_set_of(chain.req.line_addr);
+  assign victim.advance = advance;
+  assign victim.append_valid = rst_ni && second_valid_q && second_hit_q;
+  assign victim.append_slot = second_slot_q;
 
   // MERGE DECISION
   assign merge.append_valid = link;
@@ -288,6 +291,40 @@ module zam_tracker
 
   assign dir.touch_valid = pass.valid;
   assign dir.touch_slot = pass_slot_q;
+
+  // LAST PASS OF A SLOT
+  // A retire frees its slot only when no younger pass of the slot is behind
+  // it. Every pass retires exactly ZAM_STAGE_WRITE cycles after P0, so the
+  // passes at P0 to P4 are compared with the retiring slot.
+  localparam int unsigned TRAIL = ZAM_STAGE_WRITE - 1;
+
+  logic      [TRAIL-1:0] trail_valid_q;  // passes at P1 to P4
+  zam_slot_t [TRAIL-1:0] trail_slot_q;
+  logic                  younger_pass;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      trail_valid_q <= '0;
+    end else begin
+      trail_valid_q <= {trail_valid_q[TRAIL-2:0], pass.valid};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    trail_slot_q <= {trail_slot_q[TRAIL-2:0], pass_slot_q};
+  end
+
+  always_comb begin
+    younger_pass = pass.valid && (pass_slot_q == pass.retire_slot);
+    for (int stage = 0; stage < TRAIL; stage++) begin
+      younger_pass = younger_pass
+          || (trail_valid_q[stage] && (trail_slot_q[stage] == pass.retire_slot));
+    end
+  end
+
+  assign victim.free_valid = pass.retire_valid && !younger_pass
+      && !chain_valid[pass.retire_slot] && !first_pass_owed_o[pass.retire_slot];
+  assign victim.free_slot = pass.retire_slot;
 
   // REFILL
   zam_tracker_refill u_refill (
