@@ -108,6 +108,7 @@ module zam_fill_engine_chk
     input logic                            refill_req_valid_i,
     input logic                            refill_req_ready_o,
     input zam_slot_t                       refill_req_slot_i,
+    input logic      [ZAM_LINE_ADDR_W-1:0] refill_line_addr,
     input logic                            recall_wb_valid_i,
     input logic                            recall_wb_ready_o,
     input logic      [ZAM_LINE_ADDR_W-1:0] recall_wb_line_addr_i,
@@ -576,6 +577,87 @@ module zam_fill_engine_chk
       refill_req_valid_i && refill_req_ready_o |-> !engine_busy[refill_req_slot_i]
       && !(commit && slot == refill_req_slot_i));
 
+  // READ REQUESTS PER LINE
+  // Every victim grant or refill owes one ReadUnique for its line, kept per
+  // slot. A line counts as filling from its accepted ReadUnique until its
+  // last beat is taken. Both are recorded from the ports only.
+  logic           [ZAM_SLOTS-1:0] read_owed_q;
+  zam_line_addr_t [ZAM_SLOTS-1:0] read_owed_line_q;
+  logic           [ZAM_MSHRS-1:0] fill_open_q;
+  zam_line_addr_t [ZAM_MSHRS-1:0] fill_open_line_q;
+  logic           [ ZAM_WAYS-1:0] lrq_owed_way;
+  logic           [ ZAM_WAYS-1:0] lrq_held_way;
+  logic                           lrq_filling;
+  logic           [ZAM_SET_W-1:0] lrq_set;
+
+  assign lrq_set = zam_set_of(lrq_addr_o);
+
+  always_comb begin
+    for (int way = 0; way < ZAM_WAYS; way++) begin
+      zam_slot_t way_slot;
+      way_slot = {lrq_set, ZAM_WAY_W'(way)};
+      lrq_owed_way[way] = read_owed_q[way_slot] && read_owed_line_q[way_slot] == lrq_addr_o;
+      lrq_held_way[way] = (state[way_slot] == ZAM_SLOT_VALID
+          || state[way_slot] == ZAM_SLOT_DRAINING) && tag[way_slot] == zam_tag_of(lrq_addr_o);
+    end
+    lrq_filling = 1'b0;
+    for (int mshr = 0; mshr < ZAM_MSHRS; mshr++) begin
+      if (fill_open_q[mshr] && fill_open_line_q[mshr] == lrq_addr_o) begin
+        lrq_filling = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_owed_q <= '0;
+      fill_open_q <= '0;
+    end else begin
+      if (lrq_valid_o && lrq_ready_i) begin
+        for (int way = 0; way < ZAM_WAYS; way++) begin
+          if (lrq_owed_way[way]) begin
+            read_owed_q[{lrq_set, ZAM_WAY_W'(way)}] <= 1'b0;
+          end
+        end
+      end
+      if (commit) begin
+        read_owed_q[slot] <= 1'b1;
+      end
+      if (refill_req_valid_i && refill_req_ready_o) begin
+        read_owed_q[refill_req_slot_i] <= 1'b1;
+      end
+      for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+        if (lrd_last[lane]) begin
+          fill_open_q[lrd_tag[lane]] <= 1'b0;
+        end
+      end
+      if (lrq_valid_o && lrq_ready_i) begin
+        fill_open_q[lrq_tag_o] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      read_owed_line_q[slot] <= req_line_addr;
+    end
+    if (refill_req_valid_i && refill_req_ready_o) begin
+      read_owed_line_q[refill_req_slot_i] <= refill_line_addr;
+    end
+    if (lrq_valid_o && lrq_ready_i) begin
+      fill_open_line_q[lrq_tag_o] <= lrq_addr_o;
+    end
+  end
+
+  a_read_once_per_miss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lrq_valid_o |-> $onehot(lrq_owed_way));
+
+  a_read_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lrq_valid_o |-> lrq_held_way == '0);
+
+  a_read_not_filling :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lrq_valid_o |-> !lrq_filling);
+
 endmodule
 
 bind zam_fill_engine zam_fill_engine_chk #(
@@ -670,6 +752,7 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .refill_req_valid_i   (refill_req_valid_i),
     .refill_req_ready_o   (refill_req_ready_o),
     .refill_req_slot_i    (refill_req_slot_i),
+    .refill_line_addr     (refill_req_line_addr_i),
     .recall_wb_valid_i    (recall_wb_valid_i),
     .recall_wb_ready_o    (recall_wb_ready_o),
     .recall_wb_line_addr_i(recall_wb_line_addr_i),
