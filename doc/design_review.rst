@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan followed, and the pipeline stages added later for the clock target were reviewed the same way (rows 16 to 18). Every fault they could show with a concrete case is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test`` unless it is a protocol model, which runs in ``make model``.
+The architecture plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. A second review of the plan followed, and the pipeline stages added later for the clock target were reviewed the same way (rows 16 to 19). Every fault they could show with a concrete case is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test`` unless it is a protocol model, which runs in ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -103,3 +103,8 @@ The architecture plan was reviewed before design work by reviewers who had no pa
      - missed target
      - Every recall entry forces its own slot. The forced slots' fill words and victim readouts go first, and the bank scheduler asks for issue bubbles at once while a forced word waits.
      - Recall unit test (four forced slots, handoff at most 32 cycles). Top-level test ``recall_forced_staging`` (asserts 48 cycles with fill staging full and the write lanes busy).
+   * - 19
+     - Every way of set S is busy, and way 5 has one pass in flight and an empty chain. Op X misses in S and holds in A2. The pass retires in cycle c0, while the snapshot for c1 is registered with way 5 still busy, so X holds again in c1 and ``PERF_SET_FULL_HOLD`` counts a cycle in which a way was free. A drain that releases its way without refill in c0 gives the same one-cycle lag.
+     - lost cycle
+     - The tracker marks a slot whose last pass retires (``free_valid``, ``free_slot``) and the fill engine applies the mark, and a fill that completes, to the snapshot as it is registered, so such a way is offered in c1 as before the snapshot. A drain release is not applied and is still offered one cycle late, which costs one held cycle per recalled way in a full set.
+     - Tracker checker (a slot marked free is idle in the next cycle unless an op links into it). Fill engine unit test (freed slots and completed fills, 0.7805 grants per cycle with the ports free and at 90 %). Top-level test ``miss_stream`` (0.774 ops per cycle, 808 set-full hold cycles, the same as before the snapshot).
