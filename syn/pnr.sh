@@ -18,7 +18,7 @@ summary="$work/pnr_report.txt"
 : >"$summary"
 failed=0
 
-while read -r name module utilization; do
+while read -r name module utilization parameters; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   if [[ $# -gt 0 && " $* " != *" $name "* ]]; then
     continue
@@ -27,6 +27,9 @@ while read -r name module utilization; do
   mkdir -p "$dir"
   flow=(make -C "$dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
     DESIGN_NAME="$module" CORE_UTILIZATION="$utilization" NUM_CORES="$cores")
+  if [[ -n "$parameters" ]]; then
+    flow+=(VERILOG_TOP_PARAMS="${parameters//[=,]/ }")
+  fi
 
   # LAYOUT
   if ! "${flow[@]}" finish >"$dir/flow.log" 2>&1; then

@@ -26,3 +26,9 @@ foreach corner $::env(CORNERS) {
   puts "ZAM_HOLD_WS_$corner=[format %.1f [sta::worst_slack -min -corner $corner]]"
 }
 puts "ZAM_CELLS=[llength [$block getInsts]]"
+
+# WORST SETUP PATH PER CORNER
+foreach corner $::env(CORNERS) {
+  puts "WORST_SETUP_PATH_$corner"
+  report_checks -path_delay max -corner $corner -fields {fanout cap slew} -digits 1
+}
