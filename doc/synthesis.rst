@@ -417,6 +417,68 @@ The combiner has two adds of its own, and both are pipelined. The fold add in ``
 
 The worst path of that run is an input-to-output path, ``merge.append_req`` to ``merge.merge`` (18 cells), at -1.3 ps. It carries the 30 % input and output delays of the SDC on both ends, so it is to be checked inside ``zam_top``.
 
+Layout
+======
+
+The block is far past the 40,000 cells that the flow places and routes in one run, so layout runs unit by unit from ``syn/config.mk`` and ``syn/constraints.sdc``. ``syn/pnr_units.txt`` lists the units with their module, core utilization and, where a unit needs them, top parameters. ``zam_csr`` is given ``ERR_SOURCES=12,PERF_SOURCES=4``, the values ``zam_top`` uses.
+
+``make pnr`` runs ``syn/pnr.sh build/pnr`` over the whole list, and a unit name after the work folder runs that unit alone (``syn/pnr.sh build/pnr barrier``). For each unit the script runs the ORFS ``finish`` target, reads the routed database back with ``syn/pnr_report.tcl`` and the SPEF of the route, and fails the run when:
+
+- a signal or clock net with two or more pins has no wire,
+- the detailed router reports a DRC violation,
+- setup or hold slack is negative at WC or BC,
+- a figure is missing from the report.
+
+The figures of every unit go to ``pnr_report.txt`` in the work folder, and the worst setup path of each corner to the unit's ``report.log``. Cells counts every instance of the routed block, tap and filler cells included.
+
+Results
+-------
+
+Only units whose run has finished are in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 9 8 10 10 10 10 17
+
+   * - Unit
+     - Cells after layout
+     - Unrouted nets
+     - Router DRC
+     - Setup slack WC (ps)
+     - Hold slack WC (ps)
+     - Setup slack BC (ps)
+     - Hold slack BC (ps)
+     - Command
+   * - ``zam_fp_alu``
+     - 15,949
+     - 0
+     - 0
+     - 120.1
+     - 33.8
+     - 904.1
+     - 39.7
+     - ``make pnr``
+   * - ``zam_int_alu``
+     - 15,475
+     - 0
+     - 0
+     - -57.3
+     - 296.9
+     - 427.3
+     - 253.9
+     - ``make pnr``
+
+As in the synthesis unit runs, every port of a unit carries the 30 % input or output delay of the SDC, so a path from port to port keeps 40 % of the cycle less the setup uncertainty. Inside ``zam_top`` most of these ports are registers.
+
+``zam_int_alu`` misses setup at WC, so ``make pnr`` fails. The unit has no register, and every path runs from an input port to an output port. In a unit synthesis of the same RTL (``syn/synth.sh build/synth-int DESIGN_NAME=zam_int_alu``, 5,554 cells) the worst path starts at ``size_i``, passes the lane mask decode, the operand mask, the 64-bit add and the final select, and ends at ``new_o`` (16 cells, 26.9 ps of slack before placement). The routed run is 84.2 ps below that figure.
+
+The other units are in the list as well but have no figures yet:
+
+- ``zam_barrier`` was started and had not finished. After global routing it had 13,625 cells, a worst setup slack of 258.3 ps and a worst hold slack of 7.3 ps with estimated parasitics, and the first pass of the detailed router left 3,923 violations for the later passes. None of these is a sign-off figure.
+- ``zam_csr``, ``zam_watch_table``, ``zam_response``, ``zam_ingress``, ``zam_recall_engine`` and ``zam_combiner`` have not been run.
+
+Three units are not in the list. ``zam_line_buffer`` has 79,928 cells and 16 fakeregfile macros after synthesis, TRACKER_TEXT so both are past 40,000 cells and need the reduced sizes that the RTL does not offer yet. ``zam_fill_engine`` has not been sized.
+
 Not run
 =======
 
