@@ -477,11 +477,11 @@ The other units are in the list as well but have no figures yet:
 - ``zam_barrier`` was started and had not finished. After global routing it had 13,625 cells, a worst setup slack of 258.3 ps and a worst hold slack of 7.3 ps with estimated parasitics, and the first pass of the detailed router left 3,923 violations for the later passes. None of these is a sign-off figure.
 - ``zam_csr``, ``zam_watch_table``, ``zam_response``, ``zam_ingress``, ``zam_recall_engine``, ``zam_combiner`` and ``zam_tracker`` have not been run. The tracker has 37,779 cells and three fakeregfile macros after synthesis (``syn/synth.sh build/synth-tracker DESIGN_NAME=zam_tracker``), so it fits a unit run.
 
-``zam_line_buffer`` is not in the list. It has 79,928 cells and 16 fakeregfile macros after synthesis (``syn/synth.sh build/synth-lb DESIGN_NAME=zam_line_buffer``), which is past 40,000 cells, and its sizes are package constants, so there is no reduced build of it yet. ``zam_fill_engine`` is not in the list either, because its size has not been measured.
+``zam_line_buffer`` is not in the list. It has 79,928 cells and 16 fakeregfile macros after synthesis (``syn/synth.sh build/synth-lb DESIGN_NAME=zam_line_buffer``), which is past 40,000 cells, and its sizes are package constants, so there is no reduced build of it yet. ``zam_fill_engine`` is not in the list either. It has 172,987 cells in the hierarchical run of the whole block, more than four times the limit.
 
 Not run
 =======
 
-- Floorplan, placement, clock tree, routing and the timing after them. ``make pnr`` is separate.
+- Floorplan, placement, clock tree, routing and the timing after them are not part of ``make synth``. The unit layouts are in the Layout section.
 - Hold and BC figures. With an ideal clock they say little before the clock tree.
 - Gate-level simulation of the netlist.
