@@ -13,7 +13,7 @@ verilator --binary --timing --assert -j 0 \
   -Wno-UNOPTFLAT \
   --x-initial unique --x-assign unique "${coverage_build[@]}" \
   -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-  --top-module tb_fill_engine --Mdir obj_fill_engine -o tb_fill_engine \
+  --top-module tb_fill_engine --Mdir obj_fill_engine -o tb_fill_engine -I"$root/dv/unit/fill_engine" \
   "$root/rtl/zam_pkg.sv" \
   "$root/rtl/zam_victim_if.sv" "$root/rtl/zam_dir_if.sv" \
   "$root/rtl/zam_bank_if.sv" "$root/rtl/zam_residency_if.sv" \

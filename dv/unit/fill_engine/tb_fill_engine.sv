@@ -1458,6 +1458,8 @@ module tb_fill_engine #(
     check(open_fills == 0, $sformatf("%s: %0d fills never completed", name, open_fills));
   endtask
 
+  `include "write_back_cases.svh"
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1591,6 +1593,10 @@ module tb_fill_engine #(
     end
     drain(300);
     final_checks("paired last beats");
+
+    // Write-backs with nothing staged behind them
+    write_backs_after_traffic_case();
+    lone_write_back_case();
 
     check(grants > 1000 && victims > 500, "too few victims");
     check(table_waits > 10, "no ReadUnique held back by the table");
