@@ -6,7 +6,7 @@ PLATFORM_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 TOP          := zam_top
 RTL_FILES    := $(shell sed -e 's/\#.*//' rtl/zam.f 2>/dev/null)
 MACRO_MODELS := dv/models/fakeregfile_128x64.sv dv/models/fakeregfile_64x64.sv
-UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv/run_tests.sh
+UNIT_TESTS   := dv/run_tests.sh $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh
 COVERAGE_DATA = $(abspath $(BUILD)/coverage/data)
 export TMPDIR := /tmp
 
@@ -37,6 +37,7 @@ elab:
 
 # TESTS
 # The tests are built with coverage points, which coverage reads afterwards.
+# The top-level tests take longest, so they start first.
 test:
 	@mkdir -p $(BUILD)/test
 	@rm -rf $(COVERAGE_DATA)
@@ -47,10 +48,12 @@ coverage: test
 	bash dv/coverage/run.sh $(COVERAGE_DATA) $(BUILD)/coverage
 
 # MUTANTS
-# Only the units listed in ci_units.txt, whose own tests pass, run in CI.
+# Only the units listed in ci_units.txt, whose own tests pass, run in CI. A
+# test that passed in the test target on this same tree is not run again
+# unchanged.
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	bash dv/mutants/run.sh $(BUILD)/mutants $$(cat dv/mutants/ci_units.txt)
+	MUTANT_BASE=$(abspath $(BUILD)/test) bash dv/mutants/run.sh $(BUILD)/mutants $$(cat dv/mutants/ci_units.txt)
 
 # FORMAL PROOFS
 formal:

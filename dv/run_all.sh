@@ -6,42 +6,83 @@
 set -u
 build=$1
 shift
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+jobs=${ZAM_TEST_JOBS:-1}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+# The mutant run takes a passing script from results.tsv instead of running
+# it again on the unchanged tree, but only while the tree digest still matches.
+digest=$(bash "$root/dv/mutants/digest.sh" "$root")
+
+folder_of() {
+  local name
+  name=$(basename "$(dirname "$1")")
+  [ "$name" = "dv" ] && name=top
+  echo "$build/$name"
+}
+
+run_script() {
+  local script=$1 out=$2 start=$SECONDS
+  bash "$script" "$out" >"$out/run.log" 2>&1
+  echo $? >"$out/exit"
+  echo $((SECONDS - start)) >"$out/seconds"
+}
+
+# RUN
+# Scripts run ZAM_TEST_JOBS at a time. Their simulations are single threaded,
+# so two scripts side by side keep two cores busy. List the longest first.
+running=0
+for script in "$@"; do
+  out=$(folder_of "$script")
+  rm -rf "$out"
+  mkdir -p "$out"
+  [ -f "$script" ] || continue
+  run_script "$script" "$out" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# REPORT
 total_pass=0
 total_fail=0
 broken=0
+: >"$build/results.tsv"
 for script in "$@"; do
-  name=$(basename "$(dirname "$script")")
-  [ "$name" = "dv" ] && name=top
-  [ "$name" = "model" ] && name=model
-  out="$build/$name"
-  mkdir -p "$out"
-  log="$out/run.log"
+  out=$(folder_of "$script")
+  log=$out/run.log
   if [ ! -f "$script" ]; then
     echo "FAIL $script: missing"
     broken=$((broken + 1))
     continue
   fi
   echo "== $script"
-  bash "$script" "$(realpath "$out")" > "$log" 2>&1
-  status=$?
+  status=$(cat "$out/exit" 2>/dev/null || echo missing)
   last=$(grep -E '^[A-Za-z]*:? ?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   grep -E '^(PASS|FAIL|KNOWN)' "$log" | sed 's/^/   /'
   if [ -z "$last" ]; then
     echo "FAIL $script: no result line (exit $status), see $log"
     tail -n 20 "$log"
     broken=$((broken + 1))
+    printf '%s\tfail\t%s\n' "$script" "$digest" >>"$build/results.tsv"
     continue
   fi
-  pass=$(grep -oE '[0-9]+ passed' <<< "$last" | grep -oE '[0-9]+')
-  fail=$(grep -oE '[0-9]+ failed' <<< "$last" | grep -oE '[0-9]+')
+  pass=$(grep -oE '[0-9]+ passed' <<<"$last" | grep -oE '[0-9]+')
+  fail=$(grep -oE '[0-9]+ failed' <<<"$last" | grep -oE '[0-9]+')
   echo "   $last (exit $status)"
-  if [ "$status" -ne 0 ] || [ "$fail" -ne 0 ]; then
+  if [ "$status" != 0 ] || [ "$fail" -ne 0 ]; then
     echo "FAIL $script"
     tail -n 20 "$log"
     total_fail=$((total_fail + 1))
+    printf '%s\tfail\t%s\n' "$script" "$digest" >>"$build/results.tsv"
   else
-    echo "PASS $script ($pass checks)"
+    echo "PASS $script ($pass checks, $(cat "$out/seconds") s)"
     total_pass=$((total_pass + 1))
+    printf '%s\tpass\t%s\n' "$script" "$digest" >>"$build/results.tsv"
   fi
 done
 total_fail=$((total_fail + broken))

@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Builds the top-level testbench once and runs every test of
-# dv/tests/cases/tb_tests.txt with its own seed, in parallel.
+# dv/tests/cases/tb_tests.txt with its own seed, in parallel. Test names after
+# the build folder restrict the run to those tests of the list.
 set -u
 
-build=${1:?usage: run_tests.sh BUILD_DIR}
+build=${1:?usage: run_tests.sh BUILD_DIR [TEST...]}
+shift
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 export TMPDIR=/tmp
 jobs=${ZAM_TEST_JOBS:-8}
+optimisation=${ZAM_TEST_OPT:--O1}
 limit=${ZAM_TEST_TIMEOUT:-900}
 list=$root/dv/tests/cases/tb_tests.txt
 known=$root/dv/known_failures.txt
@@ -16,13 +19,29 @@ mkdir -p "$build/logs"
 build=$(cd "$build" && pwd)
 cd "$root"
 
+# SELECTION
+tests=$(sed -e 's/#.*//' "$list" | awk 'NF >= 2 { print $1 " " $2 }')
+if [ "$#" -gt 0 ]; then
+  for name in "$@"; do
+    if ! awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' <<<"$tests"; then
+      echo "FAIL $name: not in $list"
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+  done
+  tests=$(awk -v names="$*" 'BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) wanted[list[i]] = 1 }
+    $1 in wanted' <<<"$tests")
+fi
+
 # BUILD
 # Random initial state comes from --x-initial unique at build time and
-# +verilator+rand+reset+2 with a per-test seed at run time.
+# +verilator+rand+reset+2 with a per-test seed at run time. Only the code that
+# runs every cycle is optimised (ZAM_TEST_OPT), because the rest runs once and
+# is a third of the C++.
 if ! verilator --binary --timing --assert --x-initial unique --x-assign unique --timescale 1ns/1ps \
   "${coverage_build[@]}" \
   -j "$jobs" --top-module tb_top -Mdir "$build/obj" -Idv/tb \
-  -CFLAGS "-I$root/dv/model -O1" \
+  -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=$optimisation" \
   -f rtl/zam.f -f dv/models/models.f -f rtl/zam_chk.f -f dv/tb/tb.f \
   dv/model/zam_ref.c dv/model/zam_ref_dpi.c >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
@@ -32,7 +51,6 @@ if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -
 fi
 
 # RUN
-tests=$(sed -e 's/#.*//' "$list" | awk 'NF >= 2 { print $1 " " $2 }')
 run_one() {
   local name=$1 seed=$2 log=$3/logs/$1.log
   timeout "$4" "$3/obj/Vtb_top" +test="$name" +seed="$seed" +verilator+rand+reset+2 \

@@ -25,11 +25,45 @@ copy_tree() {
   fi
 }
 
-# Runs a test script in a copy, with a build folder inside the copy.
+# A line of a test script's own output that only a failing run prints
+FAILURE='(^|[^0-9])[1-9][0-9]* failed|^(seed [0-9]+: )?FAIL|Assertion failed|%Error|%Fatal'
+
+# Folder of a script's output in the test run, as dv/run_all.sh names it
+base_folder() {
+  local name
+  name=$(basename "$(dirname "$1")")
+  [ "$name" = "dv" ] && name=top
+  echo "${MUTANT_BASE:-}/$name"
+}
+
+# Runs a test in a copy, with a build folder inside the copy. The test is a
+# script, optionally followed by its arguments (top-level test names).
 # Prints "pass", "fail" or "timeout" and leaves the log in $3.
+# A mutant run stops at the first failure line, which saves the later seeds
+# of a unit, but only for a script whose passing output in the test run of
+# this tree has no such line.
 run_test() {
-  local tree=$1 test=$2 log=$3 status
-  (cd "$tree" && timeout -k 30 "$MUTANT_TIMEOUT" bash "$tree/$test" "$tree/build/test") >"$log" 2>&1
+  local tree=$1 test=$2 log=$3 status script arguments pid early=0 base_log
+  read -r script arguments <<<"$test"
+  base_log=$(base_folder "$script")/run.log
+  if [ "${4:-}" = stop ] && passed_in_test_run "$script" && [ -f "$base_log" ] &&
+    ! grep -qE "$FAILURE" "$base_log"; then
+    early=1
+  fi
+  # shellcheck disable=SC2086
+  (cd "$tree" && exec setsid timeout -k 30 "$MUTANT_TIMEOUT" bash "$tree/$script" "$tree/build/test" $arguments) >"$log" 2>&1 &
+  pid=$!
+  while [ "$early" = 1 ] && kill -0 "$pid" 2>/dev/null; do
+    if grep -qE "$FAILURE" "$log"; then
+      kill -- -"$pid" 2>/dev/null
+      wait "$pid"
+      echo "stopped at the first failure" >>"$log"
+      echo fail
+      return
+    fi
+    sleep 2
+  done
+  wait "$pid"
   status=$?
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     echo timeout
@@ -51,6 +85,16 @@ elaborates() {
     "$tree/rtl/zam_pkg.sv" "$tree/rtl/lib/zam_secded_pkg.sv" "$tree/$file" >"$scratch/lint.log" 2>&1
 }
 
+# A script that passed in the test run of this same tree (results.tsv in
+# MUTANT_BASE, written by dv/run_all.sh) need not run again unchanged. A
+# subset of the top-level tests passes when the whole list did.
+passed_in_test_run() {
+  local results=${MUTANT_BASE:-}/results.tsv
+  [ -n "${MUTANT_BASE:-}" ] && [ -f "$results" ] || return 1
+  awk -F'\t' -v script="$1" -v digest="$TREE_DIGEST" \
+    '$1 == script && $2 == "pass" && $3 == digest { found = 1 } END { exit !found }' "$results"
+}
+
 # First line of a test log that says what failed
 failure_note() {
   grep -m1 -E '^FAIL|Assertion failed|%Error|[1-9][0-9]* failed|ERROR|[Ww]atchdog|[Tt]imeout' "$1" |
@@ -69,10 +113,14 @@ job() {
   local build=$1 what=$2 key=$3
   local work result
   if [ "$what" = base ]; then
-    work=$build/base_$(echo "$key" | tr '/.' '__')
+    work=$build/base_$(echo "$key" | tr '/. ' '___')
     result=$work.result
-    if [ ! -f "$ROOT/$key" ]; then
+    if [ ! -f "$ROOT/${key%% *}" ]; then
       printf 'fail\tmissing\n' >"$result"
+      return
+    fi
+    if passed_in_test_run "${key%% *}"; then
+      printf 'pass\tpassed in %s on this tree\n' "$MUTANT_BASE" >"$result"
       return
     fi
     copy_tree "$work"
@@ -119,14 +167,14 @@ job() {
   fi
   rm -rf "$work.lint"
 
-  if [ ! -f "$work/$test" ]; then
-    printf 'no test\t%s missing\n' "$test" >"$result"
+  if [ ! -f "$work/${test%% *}" ]; then
+    printf 'no test\t%s missing\n' "${test%% *}" >"$result"
     rm -rf "$work"
     return
   fi
   local moved=""
   [ "$found" -ne "$line" ] && moved="now line $found, "
-  case $(run_test "$work" "$test" "$work.log") in
+  case $(run_test "$work" "$test" "$work.log" stop) in
     pass) printf 'survived\t%s\n' "${moved%, }" >"$result" ;;
     fail) printf 'killed\t%s%s\n' "$moved" "$(failure_note "$work.log")" >"$result" ;;
     *) printf 'timeout\t%safter %ss\n' "$moved" "$MUTANT_TIMEOUT" >"$result" ;;
@@ -134,8 +182,14 @@ job() {
   [ "${MUTANT_KEEP:-0}" = 1 ] || rm -rf "$work"
 }
 
+# Mutant builds compile the Verilator output without optimisation, because
+# the build takes longer than the runs after it. MAKEFLAGS carries this into
+# the make that Verilator starts, and a script that sets its own level keeps it.
 if [ "${1:-}" = --job ]; then
-  job "$2" "$3" "$4"
+  export MAKEFLAGS="${MAKEFLAGS:+$MAKEFLAGS }OPT_FAST=-O0"
+  export ZAM_TEST_OPT=${ZAM_TEST_OPT:--O0}
+  TREE_DIGEST=${TREE_DIGEST:-$(bash "$ROOT/dv/mutants/digest.sh" "$ROOT")}
+  job "$2" "$3" "${*:4}"
   exit 0
 fi
 
@@ -177,7 +231,14 @@ elif [ "$(echo -n "$waived" | grep -c .)" -gt 2 ] ||
 fi
 
 # RUN
-rows=$(cut -f1 <<<"$selected")
+TREE_DIGEST=$(bash "$ROOT/dv/mutants/digest.sh" "$ROOT")
+export TREE_DIGEST MUTANT_BASE
+# Rows whose test took longest in the test run start first, so that no long
+# job is left alone at the end.
+rows=$(while IFS=$'\t' read -r id test; do
+  seconds=$(cat "$(base_folder "${test%% *}")/seconds" 2>/dev/null || echo 0)
+  printf '%s\t%s\n' "$seconds" "$id"
+done <<<"$selected" | sort -s -t$'\t' -k1,1nr | cut -f2)
 tests=$(cut -f2 <<<"$selected" | sort -u)
 echo "$(grep -c . <<<"$rows") mutants and $(grep -c . <<<"$tests") unchanged runs, $jobs at a time"
 {
@@ -191,16 +252,20 @@ echo "$(grep -c . <<<"$rows") mutants and $(grep -c . <<<"$tests") unchanged run
 passed=0
 failed=$broken
 gone=()
-for test in $tests; do
-  base=$build/base_$(echo "$test" | tr '/.' '__').result
-  status=$(cut -f1 "$base" 2>/dev/null)
-  [ "$status" = pass ] || echo "unchanged $test: ${status:-no result}"
-done
+while IFS= read -r test; do
+  base=$build/base_$(echo "$test" | tr '/. ' '___').result
+  IFS=$'\t' read -r status note 2>/dev/null <"$base" || status=
+  if [ "$status" = pass ]; then
+    echo "unchanged $test: pass${note:+, $note}"
+  else
+    echo "unchanged $test: ${status:-no result}"
+  fi
+done <<<"$tests"
 while IFS=$'\t' read -r id test; do
   IFS=$'\t' read -r unit file line <<<"$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $4 }' "$TABLE")"
   note=""
   IFS=$'\t' read -r status note 2>/dev/null <"$build/$id.result" || status="no result"
-  base_status=$(cut -f1 "$build/base_$(echo "$test" | tr '/.' '__').result" 2>/dev/null)
+  base_status=$(cut -f1 "$build/base_$(echo "$test" | tr '/. ' '___').result" 2>/dev/null)
   if [ "$status" = killed ] && [ "$base_status" != pass ]; then
     status="test fails unchanged"
   fi

@@ -17,7 +17,10 @@ export TMPDIR=/tmp
 cd "$root"
 source "$root/dv/coverage/flags.sh"
 
-verilator --binary --timing --assert -j 3 -Wno-fatal -Wno-lint -Wno-style \
+# The seeds run for seconds, so the generated C++ is compiled without
+# optimisation, which takes less than half the time.
+verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  -MAKEFLAGS OPT_FAST=-O0 \
   --x-initial unique --x-assign unique "${coverage_build[@]}" \
   --top-module "$top" -Mdir "$build/obj" \
   "$root/rtl/zam_pkg.sv" \
