@@ -239,7 +239,11 @@ rows=$(while IFS=$'\t' read -r id test; do
   seconds=$(cat "$(base_folder "${test%% *}")/seconds" 2>/dev/null || echo 0)
   printf '%s\t%s\n' "$seconds" "$id"
 done <<<"$selected" | sort -s -t$'\t' -k1,1nr | cut -f2)
-tests=$(cut -f2 <<<"$selected" | sort -u)
+# One unchanged run per script, with every top-level test that a row names
+tests=$(cut -f2 <<<"$selected" | awk '
+  { script = $1; if (!(script in seen)) { seen[script] = 1; order[++n] = script }
+    for (i = 2; i <= NF; i++) if (!((script, $i) in named)) { named[script, $i] = 1; names[script] = names[script] " " $i } }
+  END { for (i = 1; i <= n; i++) print order[i] names[order[i]] }' | sort)
 echo "$(grep -c . <<<"$rows") mutants and $(grep -c . <<<"$tests") unchanged runs, $jobs at a time"
 {
   sed 's/^/base /' <<<"$tests"
@@ -265,7 +269,8 @@ while IFS=$'\t' read -r id test; do
   IFS=$'\t' read -r unit file line <<<"$(awk -F'\t' -v id="$id" '$1 == id { print $2 "\t" $3 "\t" $4 }' "$TABLE")"
   note=""
   IFS=$'\t' read -r status note 2>/dev/null <"$build/$id.result" || status="no result"
-  base_status=$(cut -f1 "$build/base_$(echo "$test" | tr '/. ' '___').result" 2>/dev/null)
+  base_test=$(grep -m1 -E "^${test%% *}( |$)" <<<"$tests")
+  base_status=$(cut -f1 "$build/base_$(echo "$base_test" | tr '/. ' '___').result" 2>/dev/null)
   if [ "$status" = killed ] && [ "$base_status" != pass ]; then
     status="test fails unchanged"
   fi
