@@ -37,7 +37,7 @@ elab:
 
 # TESTS
 # The tests are built with coverage points, which coverage reads afterwards.
-# The top-level tests take longest, so they start first.
+# The top-level tests start first, because theirs is the largest build.
 test:
 	@mkdir -p $(BUILD)/test
 	@rm -rf $(COVERAGE_DATA)
