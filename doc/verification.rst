@@ -80,7 +80,7 @@ The figures below were measured by ``make test`` followed by ``make coverage`` i
 Two branch points are not reached:
 
 - ``zam_csr.sv``, the saturation of a performance counter, which needs 2\ :sup:`32` events and is out of reach in simulation.
-- ``zam_lb_wake.sv``, the wake starvation limit. A recall or eviction wake held behind store wakes is sent when the store wakes pause, before the limit of 8 cycles is reached, even in ``wake_behind_store_wakes``. The README lists the wake latency as a known issue.
+- ``zam_lb_wake.sv``, the wake starvation limit, in the run above. A recall or eviction wake held behind store wakes was sent when the store wakes paused, before the limit of 8 cycles, even in ``wake_behind_store_wakes``. The line buffer unit test now holds a leave wake behind 40 store wakes in a row, which reaches the limit.
 
 Cover points
 ------------
@@ -148,72 +148,58 @@ We ran ``make mutants`` in one run of ``.ci/run`` on a clean clone, four jobs at
 
 - 29 were killed.
 - Six lines had been rewritten by the pipelining and error-reporting changes (M05, M07, M09, M13, M23 and M37), so those rows left the table with their reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). Their result is given below.
-- M24 (``zam_fill_wb_stage.sv``, the send of a write-back entry gated by the next entry's valid bit) survived. It had been killed before write-back staging began to carry the readout line address. It is waived in ``dv/mutants/waivers.tsv`` until a test catches it or it is shown equivalent, and the README lists it as a known issue.
+- M24 (``zam_fill_wb_stage.sv``, the send of a write-back entry gated by the next entry's valid bit) survived. It had been killed before write-back staging began to carry the readout line address. The mutant leaves the highest staged write-back unsent once traffic stops, so its line can never be requested again and a recall of it waits for an acknowledge that never comes. Two fill engine cases now check that every write-back is acknowledged after the traffic drains and that a lone write-back leaves with staging empty. The mutant fails both on seed 1, the unchanged tree passes, and the waiver was dropped. No row is waived.
 
 We ran the two new rows on their own with ``dv/mutants/run.sh build/mut-int int_alu``. Both were killed by the integer ALU unit test, and the unchanged tree passed it.
+
+The top-level rows now name the test that catches them instead of the whole list: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog`` and M30 ``perf_counters``. Each was checked on a mutated copy with the named test, and all four were killed.
 
 CI run time
 ===========
 
-We measured the CI steps on this tree with two cores (``taskset -c 0,1``, ``ZAM_TEST_JOBS=2``, ``MUTANT_JOBS=2``). The host was shared and under a load average of about 20 throughout, so the wall times are well above what an idle two-core machine would give. The CPU time (user and system, all child processes) is the steadier figure. ``formal`` was not part of the run because its target is not yet on this branch.
+``make ci`` must run in about 30 minutes on two cores, and it does not yet. We timed every target with ``/usr/bin/time -v taskset -c <two cores> make <target>`` (``ZAM_TEST_JOBS=2``, ``MUTANT_JOBS=2``) on copies of the tree before and after the changes below. The host was shared, with a load average of 19 to 31 on eight cores throughout, so the wall times are about twice what two dedicated cores would give. The estimate for two dedicated cores is taken from the CPU time (user and system, every child process).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 20 20 38
+   :widths: 16 21 21 42
 
-   * - Step
-     - Wall time
-     - CPU time
-     - Notes
+   * - Target
+     - Before, wall / CPU
+     - After, wall / CPU
+     - Two dedicated cores, estimate
    * - ``lint``
-     - 145 s
-     - 72 s with ``elab``
-     -
+     - 31 s / 17 s
+     - 78 s / 19 s
+     - unchanged
    * - ``elab``
-     - 122 s
-     -
-     -
+     - 94 s / 41 s
+     - 164 s / 43 s
+     - unchanged
    * - ``test``
-     - 2533 s
-     - 1864 s with ``coverage``
-     - all 12 suites pass, built with coverage
+     - 5,224 s / 2,403 s
+     - 2,861 s / 2,171 s
+     - about 1,300 s before, 1,090 s after
    * - ``coverage``
-     - 3 s
-     -
-     - fails on the figures given above
+     - 6 s / 3 s
+     - 3 s / 2 s
+     - unchanged
+   * - ``formal``
+     - 462 s / 131 s
+     - not timed again
+     - about 460 s with the tracker proof at its limit, which it no longer reaches
    * - ``mutants``
-     - not finished
-     -
-     - stopped after 13 minutes with 1 of its 47 runs done
+     - not run to the end, about 9,830 s CPU estimated from the cost of each script
+     - 23 of 32 rows measured at 4,009 s CPU, about 4,680 s estimated for all
+     - about 4,900 s before, 2,340 s after
 
-The test step alone is above 15 minutes of two-core time, even on an idle machine. The mutant step runs a unit test script once per row and once per distinct test on the unchanged tree, which is 47 script runs against the 12 of the test step. Scaled from the test step, that is about 8,500 s of CPU time, or more than 70 minutes on two idle cores. ``make ci`` is therefore well over the 30-minute aim on two cores, and the mutant step is most of it. The time goes into Verilator builds rather than simulation. The top-level testbench takes about 230 s to build with three jobs, and its 46 tests then run in about 22 s together. These are the slowest scripts of the test step (wall time in the two-core run):
+The estimate for the whole of ``make ci`` on two dedicated cores is about 6,700 s (112 minutes) before and about 3,970 s (66 minutes) after. These changes made the difference:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 16 54
+- The mutant runner takes the unchanged-tree result of a script from ``make test`` when the digest of the tree (``dv/mutants/digest.sh``) still matches, instead of running it again.
+- Top-level rows run the one test that catches them instead of the 64 of the list.
+- Mutant builds and unit builds through ``dv/unit/run_unit.sh`` compile the C++ at ``-O0``, and the top-level build optimises only the code that runs every cycle.
+- A mutant run stops at its first failure line, where the passing log of that script has no such line.
+- Test scripts run two at a time, the top-level tests first, and the longest mutant jobs start first.
 
-   * - Script
-     - Wall time
-     - Mutant rows that repeat it
-   * - ``dv/unit/lib/run.sh``
-     - 507 s
-     - 2, for 15 separate builds each
-   * - ``dv/unit/fill_engine/run.sh``
-     - 389 s
-     - 8
-   * - ``dv/unit/barrier/run.sh``
-     - 352 s
-     - 2
-   * - ``dv/unit/recall/run.sh``
-     - 313 s
-     - 2
-   * - ``dv/run_tests.sh``
-     - 253 s
-     - 4 (ingress and CSR)
-   * - ``dv/unit/line_buffer/run.sh``
-     - 231 s
-     - 5
-
-No single test is long. The longest top-level test, ``backpressure``, runs in about 12 s, and most of every script is its Verilator build. A CI seed would therefore save little, in ``test`` or in ``mutants``. Taking the unchanged-tree results of the mutant step from ``test`` would save 11 of its 47 builds. This is not done yet.
+No test, row, cover point or proof was dropped. Most of the remaining time is in scripts that still build many times: each lib row rebuilds 15 configurations (about 340 s CPU a row), ``dv/unit/recall/run.sh`` compiles at ``-O1`` for runs of about 25 s, and each fill engine row costs 180 to 230 s. Letting these scripts take a test or seed selection, or a lower optimisation, is the next step.
 
 Coverage instrumentation is cheap. The top-level suite with coverage took 262 s wall and 221 s CPU against 257 s and 205 s without it (three jobs on three other cores), which is about 2 % of wall time and 8 % of CPU time. ``make test`` therefore always builds with coverage, and ``make coverage`` only merges and checks the data.
