@@ -11,7 +11,7 @@ build=$(cd "$build" && pwd)
 export TMPDIR=/tmp
 
 # TOOLS
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null; then
     echo "FAIL formal: $tool not found"
     echo "0 passed, 1 failed"
