@@ -2,7 +2,7 @@
 Formal proofs
 =============
 
-We prove the ordering and once-only rules of four units with SymbiYosys: the barrier engine, the recall engine, the watch table, and the group chains of the tracker with their issue arbiter. Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are built at full size (256 barriers, 4 recall entries, 128 watch entries, 64 tracker entries and 128 slots).
+We prove the ordering and once-only rules of four units with SymbiYosys: the barrier engine, the recall engine, the watch table, and the group chains of the tracker with their issue arbiter. A fifth harness covers the ReadUnique rules of the fill engine, and two of its six runs do not finish yet (see Results). Each proof has a harness in ``dv/formal`` that instantiates the unit, drives every input port freely and adds the checks. The units use the ``zam_pkg`` sizes directly, so they are built at full size (256 barriers, 4 recall entries, 128 watch entries, 64 tracker entries and 128 slots).
 
 Instead of shrinking the unit, each harness follows one item that the solver picks: one barrier, one line address or one watch entry. The item is held in a register with no reset that keeps its first value, which makes it an arbitrary constant. A proof for the chosen item holds for every item.
 
@@ -41,6 +41,9 @@ Each property is an immediate assertion over the harness state and the ports in 
    * - ``tracker_order``
      - ``zam_tracker_chain`` with ``zam_tracker_issue``
      - An issue takes the oldest group that its slot owes, so the groups of a slot issue in the order they were linked and each one issues once. A slot has a chain exactly while it owes groups, and its chain is a single group exactly while it owes one, so no group is lost.
+   * - ``fill_unique``
+     - ``zam_fill_victim``, ``zam_fill_table`` and ``zam_fill_mshr``
+     - A ReadUnique offered on ``lrq`` for the tracked line needs a victim grant or refill of the line that has not yet sent one, so a fill is requested once per miss. While it is offered, no way holds the line valid or draining, no earlier ReadUnique of the line still waits for its last beat, and no pending-write-back entry holds the line.
 
 The completion of a barrier is taken from the update stage of the engine (``complete`` and ``update_req_q``), because no port shows it in the cycle it happens. The watch proof identifies the entry of an arm by the RAM write and the entry of a wake by the index in the output queue head. The tracker proof takes pushes and issues at the ports of the chain unit, which the tracker connects to its append stage (A2) and its issue arbiter. Everything else is matched at the ports.
 
@@ -61,6 +64,46 @@ Induction helpers
 -----------------
 
 The proofs use k-induction, which needs the checked properties to be inductive. Each harness therefore also asserts a few invariants that tie its own bookkeeping to the unit state (the pending release flops of the barrier, the entry states and answer register of the recall engine, the entry flops, RAM row, read stage and output queue of the watch table, the head, tail and next pointers and the ready flops of the tracker, checked against its queues). These helpers are proved along with the properties. They refer to internal names, so a change to those registers needs the helpers updated, while the properties themselves stay at the ports.
+
+Fill engine harness
+-------------------
+
+The fill engine proof runs on the victim stage, the pending-write-back table and the MSHR file, connected as in ``zam_fill_engine``. Fill staging and write-back staging carry data and residency events only, so they are left out, and the harness drives their events. The units run at full size (128 slots, 32 MSHRs, 32 table entries), because their sizes come from ``zam_pkg``.
+
+The harness tracks one line address. Only the eight ways of its set can hold the line, so the harness keeps its own directory for these ways, written by the allocation, filling, ready, drain and release events with the state rules of the line buffer directory. Every other set shows a free state and tag in every cycle. The harness also follows the line from the ports: a victim grant or refill of the line owes one ReadUnique, and an accepted ReadUnique stays open until its last beat is taken.
+
+Victim choice works from snapshots of two candidate sets taken in the cycle before the request. The harness drives the look-ahead ports as the tracker drives them. In every cycle it names a held set and a next set, each with its valid bit, and an ``advance`` bit, and registers the set that the op in A2 will have in the next cycle (the next set when A2 advances, the held set otherwise). Appends, frees and the sets themselves are free, except where a victim request pins them.
+
+The inputs are constrained as follows:
+
+- A victim request in the tracked set misses in the directory.
+- A victim request has its set named in the cycle before, and is named again as the held set. A2 advances exactly when the request is granted.
+- The LLC sends beat 0 and then beat 1 for every accepted ReadUnique, and the two fill lanes never carry one tag in the same cycle. An acknowledge names a valid table entry.
+- Fill staging marks a slot ready only while it is filling and no MSHR holds it.
+- The recall engine drains only a valid slot, and never in the cycle that slot is allocated or in the cycle before, because it blocks the line before the drain and victim choice masks a blocked way from its snapshot on. It releases only a draining slot, writes back only a line it is draining and that has no table entry, and asks for a refill only for a slot released with refill, with that slot's line address.
+
+The helpers of this proof place every way of the tracked set in at most one step of the fill path (waiting, candidate, request, MSHR or owed refill) with the matching slot state. A way held back by the table points at the one entry that blocks it, and that entry holds the way's line. The table count and room flags match its valid entries, and at most one entry holds the tracked line. The snapshot registers of the victim stage are part of the state. A valid snapshot of the tracked set must show every way it leaves open as the harness directory has it now: invalid, or valid with the same tag. Only the way granted in the snapshot cycle and a way drained in that cycle may differ, and both are masked from the choice.
+
+Proved together in one induction, the helpers had not finished after 10 minutes, with yices or with bitwuzla, on the loaded machine. The proof is therefore split into six runs of the same harness, chosen by its ``STEP`` parameter. Each run asserts one group and assumes only the groups of the earlier runs, so no run rests on what it proves. A later group is left out of the earlier runs, not assumed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - Asserted
+   * - ``fill_bookkeeping``
+     - table count and room flags, the request register against its MSHR, the candidate set, and every tag with beats owed has a valid MSHR
+   * - ``fill_path``
+     - no two ways of the tracked set hold one line, both snapshots agree with the directory on every open way, and every waiting, candidate, MSHR or refill way has the matching slot state and is in no other step
+   * - ``fill_wait``
+     - a way held back by the table points at exactly one entry, which holds its line
+   * - ``fill_owed``
+     - the tracked line is owed exactly while it waits, is the candidate or is in the request register, and an open ReadUnique holds the MSHR of its way
+   * - ``fill_table``
+     - at most one entry holds the tracked line, and while it does, the line is draining, owed a refill or held back by the table, and is neither the candidate, nor in the request register, nor open
+   * - ``fill_unique``
+     - the four properties
 
 Results
 =======
@@ -95,9 +138,41 @@ Results
      - smtbmc yices
      - PASS
      - k-induction, k = 1, unbounded
-     - 43
+     - 20
+   * - ``fill_bookkeeping``
+     - smtbmc bitwuzla
+     - PASS
+     - k-induction, k = 1, unbounded
+     - 38
+   * - ``fill_path``
+     - smtbmc bitwuzla
+     - PASS
+     - k-induction, k = 1, unbounded
+     - 88
+   * - ``fill_wait``
+     - smtbmc bitwuzla
+     - TIMEOUT
+     - k-induction, k = 1, base case passed
+     - 420 (limit)
+   * - ``fill_owed``
+     - smtbmc bitwuzla
+     - PASS
+     - k-induction, k = 1, unbounded
+     - 47
+   * - ``fill_table``
+     - smtbmc bitwuzla
+     - TIMEOUT
+     - k-induction, k = 1, base case passed
+     - 420 (limit)
+   * - ``fill_unique``
+     - smtbmc bitwuzla
+     - PASS
+     - k-induction, k = 1, unbounded
+     - 36
 
 The times are from one run of the script, which took 91 seconds of wall time on a shared machine with a load average above 20. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
+
+The fill runs were timed in a later run of the script, two at a time with the other proofs, on a machine with a load average of about 20 on 8 cores. That run took about 10 minutes of wall time, and the other four proofs passed in it as well. Four of the six fill runs pass. The table-wait run (``fill_wait``) and the table-entry run (``fill_table``) pass their base case and reach the time limit in their induction step. Both are listed in ``dv/formal/known_failures.txt``, so the runner reports them as KNOWN. The later runs assume their helpers, so the fill property is proved only on the condition that those helpers hold, and the proof is not complete until both pass.
 
 The tracker proof does not finish with full traffic. With pushes to any slot and any of the 64 entries, the induction step was still running after 23 minutes with yices and after 7 minutes with bitwuzla, and ``abc pdr`` had proved none of the outputs after 13 minutes. We then reduced the traffic and stopped the undecided runs by hand. The machine had a load average above 20 throughout. Every run below used the queue helpers except the first, which kept the rank record of the earlier harness.
 
@@ -138,7 +213,7 @@ We keep two slots and five entries, which leaves the proof well inside the time 
 Fault checks
 ------------
 
-Each proof was run once on a copy of its unit with one planted fault, to show that it can fail. The bounded runs start from reset, so each failure below is a real trace.
+Each of the first four proofs was run once on a copy of its unit with one planted fault, to show that it can fail. The bounded runs start from reset, so each failure below is a real trace.
 
 .. list-table::
    :header-rows: 1
@@ -160,10 +235,12 @@ Each proof was run once on a copy of its unit with one planted fault, to show th
      - ``zam_tracker_chain`` keeps the old head when a slot pops and pushes in the same cycle, so the issued group issues again
      - ``a_issue_head`` fails at step 5 with the helpers removed from the copy (``smtbmc yices``, depth 10). With the helpers, ``h_slot_good`` fails at step 5, and the k-induction run fails in its induction step. The concurrent checker catches the fault in the tracker unit tests, where 14 of 17 tests fail on ``a_issue_head`` or ``a_chain_single``.
 
+The fill runs have not yet been repeated on a copy with a planted fault.
+
 Concurrent checkers
 ===================
 
-Each property also has a concurrent SVA version in a checker bound to its unit. The checkers follow every item at once instead of one tracked item, and they allow barrier clears. They are listed in ``rtl/zam_chk.f``, so they run in every top-level test, and in the unit tests of the barrier engine, the recall engine, the watch table and the tracker, all built by Verilator with ``--assert``.
+Each property also has a concurrent SVA version in a checker bound to its unit. The checkers follow every item at once instead of one tracked item, and they allow barrier clears. They are listed in ``rtl/zam_chk.f``, so they run in every top-level test, and in the unit tests of the barrier engine, the recall engine, the watch table, the tracker and the fill engine, all built by Verilator with ``--assert``.
 
 .. list-table::
    :header-rows: 1
@@ -179,6 +256,8 @@ Each property also has a concurrent SVA version in a checker bound to its unit. 
      - ``a_arm_free``, ``a_wake_owed``, ``a_wake_fields``
    * - ``rtl/chk/zam_tracker_order_chk.sv``
      - ``a_push_free``, ``a_issue_head``, ``a_chain_owed``, ``a_chain_single``. The checker covers every slot and entry with a record of each group head (owner slot and rank, the number of groups linked ahead of it), and an issue must take rank zero. It is bound to ``zam_tracker_chain``.
+   * - ``rtl/chk/zam_fill_engine_chk.sv``
+     - ``a_read_once_per_miss``, ``a_read_not_held``, ``a_read_not_filling``, together with the older ``a_no_read_of_table_line``. The checker follows every line. It keeps the line owed by each victim grant or refill per slot, and the line of every accepted ReadUnique until its last beat is taken, both from the engine ports.
 
 Open items
 ==========
@@ -187,4 +266,5 @@ Open items
 - The tracker proof covers two fixed slots and five entries. Larger configurations were undecided after five minutes, so the full size rests on the concurrent checker in simulation.
 - The tracker proof starts at the push into a chain and ends at the issue. The append stage (A1 and A2, where each accepted op becomes one link), the member lists of merged groups and the pass stage up to the retire are outside it. The tracker checker covers them in simulation (``a_append_on_link``, ``a_append_free_entry``, ``a_pass_members_live``).
 - Issue order is stated per slot. It gives the order per line only while every op of the line links into the slot that holds the line. That rests on the directory lookup of the append stage and is checked in simulation only (``a_link_hit_slot``, ``a_one_line_one_slot``).
-- The fill engine proof (no ReadUnique on ``lrq`` for a line the unit holds or that sits in the pending write-back table) is not written. The held part depends on the directory in the line buffer, so it needs a harness that models the directory, or one that contains both units.
+- The ``fill_wait`` and ``fill_table`` runs are undecided within the time limit, so the fill property rests on their unproved helpers. The helpers need to be cut down or split further before the proof is complete.
+- The fill engine proof models the directory of the tracked set in its harness and drives the fill staging, recall and tracker look-ahead events from free inputs under their rules. That those units keep the rules is checked in simulation only, where ``a_grant_not_busy`` and ``a_victim_address`` also check every grant against the ways as they are in the grant cycle.
