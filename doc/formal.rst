@@ -84,7 +84,7 @@ The inputs are constrained as follows:
 
 The helpers of this proof place every way of the tracked set in at most one step of the fill path (waiting, candidate, request, MSHR or owed refill) with the matching slot state. A way held back by the table points at the one entry that blocks it, and that entry holds the way's line. The table count and room flags match its valid entries, and at most one entry holds the tracked line. The snapshot registers of the victim stage are part of the state. A valid snapshot of the tracked set must show every way it leaves open as the harness directory has it now: invalid, or valid with the same tag. Only the way granted in the snapshot cycle and a way drained in that cycle may differ, and both are masked from the choice.
 
-Proved together in one induction, the helpers had not finished after 10 minutes, with yices or with bitwuzla, on the loaded machine. The proof is therefore split into six runs of the same harness, chosen by its ``STEP`` parameter. Each run asserts one group and assumes only the groups of the earlier runs, so no run rests on what it proves. A later group is left out of the earlier runs, not assumed.
+Proved together in one induction, the helpers of the first version of this harness, which read the ways live, had not finished after 10 minutes, with yices or with bitwuzla, on the loaded machine. The proof is therefore split into six runs of the same harness, chosen by its ``STEP`` parameter. Each run asserts one group and assumes only the groups of the earlier runs, so no run rests on what it proves. A later group is left out of the earlier runs, not assumed.
 
 .. list-table::
    :header-rows: 1
@@ -172,7 +172,9 @@ Results
 
 The times are from one run of the script, which took 91 seconds of wall time on a shared machine with a load average above 20. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
 
-The fill runs were timed in a later run of the script, two at a time with the other proofs, on a machine with a load average of about 20 on 8 cores. That run took about 10 minutes of wall time, and the other four proofs passed in it as well. Four of the six fill runs pass. The table-wait run (``fill_wait``) and the table-entry run (``fill_table``) pass their base case and reach the time limit in their induction step. Both are listed in ``dv/formal/known_failures.txt``, so the runner reports them as KNOWN. The later runs assume their helpers, so the fill property is proved only on the condition that those helpers hold, and the proof is not complete until both pass.
+The fill runs were timed in a later run of the script, two at a time with the other proofs, on a machine with a load average of about 20 on 8 cores. That run took about 10 minutes of wall time, and the other four proofs passed in it as well. Four of the six fill runs pass. The table-wait run (``fill_wait``) and the table-entry run (``fill_table``) pass their base case and reach the time limit in their induction step. Both are listed in ``dv/formal/known_failures.txt``. A second run with them listed reported them as KNOWN and the other eight as PASS, and the script exited with status 0. The later runs assume their helpers, so the fill property is proved only on the condition that those helpers hold, and the proof is not complete until both pass.
+
+A cover run of the fill harness (depth 6, with every helper and property assumed) reaches a victim grant of the tracked line at step 2 and its ReadUnique at step 5, so the look-ahead constraints leave the grant reachable.
 
 The tracker proof does not finish with full traffic. With pushes to any slot and any of the 64 entries, the induction step was still running after 23 minutes with yices and after 7 minutes with bitwuzla, and ``abc pdr`` had proved none of the outputs after 13 minutes. We then reduced the traffic and stopped the undecided runs by hand. The machine had a load average above 20 throughout. Every run below used the queue helpers except the first, which kept the rank record of the earlier harness.
 

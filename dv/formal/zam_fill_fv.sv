@@ -441,7 +441,7 @@ module zam_fill_fv
     started_q <= 1'b1;
   end
 
-  // Set named for the op in A2, one cycle ahead as the tracker does it
+  // Set named for A2 and the last drain
   logic                 named_valid_q;
   logic [ZAM_SET_W-1:0] named_set_q;
   logic                 drain_valid_q;
