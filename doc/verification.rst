@@ -186,7 +186,7 @@ CI run time
    * - ``formal``
      - 462 s / 131 s
      - not timed again
-     - about 460 s with the tracker proof at its limit, which it no longer reaches
+     - about 460 s when timed, with the tracker proof at its limit. The tracker proof now passes in under a minute, and the two undecided fill engine runs spend their 420 s limit.
    * - ``mutants``
      - not run to the end, about 9,830 s CPU estimated from the cost of each script
      - 23 of 32 rows measured at 4,009 s CPU, about 4,680 s estimated for all
