@@ -54,7 +54,7 @@ run_test() {
   (cd "$tree" && exec setsid timeout -k 30 "$MUTANT_TIMEOUT" bash "$tree/$script" "$tree/build/test" $arguments) >"$log" 2>&1 &
   pid=$!
   while [ "$early" = 1 ] && kill -0 "$pid" 2>/dev/null; do
-    if grep -qE "$FAILURE" "$log"; then
+    if grep -qsE "$FAILURE" "$log"; then
       kill -- -"$pid" 2>/dev/null
       wait "$pid"
       echo "stopped at the first failure" >>"$log"
