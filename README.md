@@ -105,11 +105,11 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | not measured on this RTL: the full-block run was started and had not finished; -644.6 ps before the pipelining | `make synth` |
-| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % and branches 99.8 % in total, every unit at 98.3 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
-| formal proofs | every property proved | 3 of 5 property groups proved unbounded (k-induction), tracker order undecided, fill engine not written | `make formal` |
-| mutants | every row killed | 31 of 32 rows killed (29 in the CI run, the 2 new integer ALU rows on their own), 1 waived (M24); 6 rows left the table as their lines were rewritten | `make mutants` |
+| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % and branches 99.9 % in total, every unit at 98.4 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
+| formal proofs | every property proved | 8 of 10 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic (two slots, five entries) and four of the six fill engine runs; the fill engine table-wait and table-entry helper runs are undecided at 420 s, so the fill ReadUnique property holds only on their helpers | `make formal` |
+| mutants | every row killed | MUTANTS_PENDING | `make mutants` |
 
-The protocol models pass in `make model` (672,029 and 2,823,012 states); they were not rerun after the victim-choice change described under known issues. `make synth` gives pre-placement figures only (ideal clock, no wires), described in `doc/synthesis.rst`.
+The protocol models pass in `make model` (672,029 and 2,841,528 states), with the pipeline model ordering a victim choice in a recall's acceptance cycle ahead of the recall, as the RTL does. `make synth` gives pre-placement figures only (ideal clock, no wires), described in `doc/synthesis.rst`.
 
 `make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells the flow routes in reasonable time. Each unit's ports get the same 30 % maximum and 5 % minimum delays as the block's, so a unit run is stricter than the unit inside the block. So far two units have been placed and routed:
 
@@ -122,11 +122,9 @@ The protocol models pass in `make model` (672,029 and 2,823,012 states); they we
 
 ## Known issues
 
-- The clock target is not yet shown. `make synth` of the whole block on this RTL was started and had not finished (abc alone ran over an hour), so its worst slack is unknown. The unit runs in `doc/synthesis.rst` show positive register-to-register slack in the tracker, combiner, line buffer, watch table, barrier engine, register block, MSHR pick and victim stage, but the victim stage fails its port-to-port path (next item). The last whole-block figure, -644.6 ps at WC, is of the RTL before the pipelining.
-- Victim choice still has a long path in one cycle. The set named for the next snapshot depends on the grant of the current cycle, and the live read of the ways for a request without a snapshot is kept, so the unit run of `zam_fill_victim` has -524.5 ps from `req_line_addr_i` to `grant_o` (30 % port budgets on both sides). Snapshotting both candidate sets and removing the live read are not built.
-- The pipeline protocol model still makes a recalled way ineligible for victim choice in the recall's acceptance cycle. The RTL makes it ineligible from the next cycle and orders a recall accepted in the cycle of the choice behind the eviction, so that ordering is covered by the fill engine unit test, the recall engine checker and `recall_meets_victim_choice`, but not by the model. `make model` was not rerun after the change.
-- `make formal` proves the barrier, recall and watch-table properties. The tracker order proof (`tracker_order`) is undecided within its 420 s limit and is listed in `dv/formal/known_failures.txt`, and the fill engine proof (no ReadUnique for a held line or a line in the pending-write-back table) is not written.
-- A RECALL or EVICT wake can wait behind a long run of store wakes on the event channel. In `wake_behind_store_wakes` a RECALL wake left about 200 cycles after the recall, because the wake unit's 8-cycle starvation limit is never reached. The specification sets no bound on wake latency, so no test fails on it.
-- Layout (`make pnr`) has run on `zam_fp_alu` and `zam_int_alu` only, and `zam_int_alu` misses setup at WC by 57.3 ps in its unit run (port to port, see above), so `make pnr` fails. The other units, the top-level test on the synthesized netlist and the check that the netlist leaves reset with every control output known from X in Icarus are not done.
-- Mutant row M24 (`zam_fill_wb_stage.sv`, an entry's send gated by the next entry's valid bit) survives its test since write-back staging began to carry the readout line address. It is waived, one of the two waivers allowed, until a test catches it or it is shown equivalent.
-- CI time on two cores is not shown to be under 30 minutes. One `.ci/run` on a clean clone took about 50 minutes on eight cores shared with two synthesis runs and a layout. The test step is dominated by Verilator builds, and the known-failing tracker proof spends its full 420 s limit.
+- CLOCK_PENDING
+- A way released by a recall drain in the cycle its set is registered for victim choice is offered one cycle late, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (design review row 19). A way freed by its last pass or by a completed fill is offered at once.
+- `make formal` proves the barrier, recall, watch-table and tracker order properties, and four of the six fill engine runs. The tracker order proof runs the full-size unit with pushes to two fixed slots and five entries only, because no proof with free traffic finished. The fill engine runs `fill_wait` and `fill_table` are undecided within their 420 s limit and are listed in `dv/formal/known_failures.txt`, so the fill engine property (one ReadUnique per miss, none for a line that is held, being filled or in the pending-write-back table) rests on their unproved helpers. The fill runs have not been tried on a planted fault.
+- Layout (`make pnr`) has finished on `zam_fp_alu` and `zam_int_alu` only, and `zam_int_alu` misses setup at WC by 57.3 ps in its unit run (port to port, see above), so `make pnr` fails. The barrier engine run was started and had not finished routing. The other listed units have not been run, and `zam_line_buffer` (79,928 cells) and `zam_fill_engine` (172,987 cells) are past the 40,000 cells of a unit run and have no reduced build yet.
+- GATE_PENDING
+- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 66 minutes on two dedicated cores (112 before the mutant and test runners were changed). The rest is mostly Verilator builds in the unit scripts that mutant rows repeat (Verification, section CI run time).
