@@ -117,7 +117,156 @@ The figures are taken before placement, with an ideal clock and no wire load. Ro
 Results
 =======
 
-The figures in this section are of the RTL before the pipelining for the clock target: the two-cycle append stage, the registered issue ready with its split arbiter, the registered reset, the registered wake pick, the two-level barrier release and the victim snapshot. A full-block run of the current RTL (``syn/synth.sh build/synth`` and the hierarchical run) was started and had not finished when this note was written, so no whole-block figure of the current RTL is given here. The unit runs below measure the changed units.
+Whole block
+-----------
+
+The whole of ``zam_top`` was last run with ``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1`` (``make synth`` with ``SYNTH_HIERARCHICAL=1``), which keeps the unit boundaries and gives the per-unit table. The flat run of the same RTL (``make synth``) takes about three hours of abc on one core on this shared machine and has not been run on it. The hierarchical run took about an hour.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Figure
+     - Value
+   * - Standard cells
+     - 435,960
+   * - Flops
+     - 48,095
+   * - fakeregfile macros
+     - 28
+   * - Area, cells and macros (um2)
+     - 61,444.0
+   * - Worst setup slack, WC (ps)
+     - -112.2
+   * - Total negative slack, WC (ps)
+     - -39,624.6
+   * - Worst slack, register to register (ps)
+     - -112.2
+   * - Worst slack, input to register (ps)
+     - 285.6
+   * - Worst slack, register to output (ps)
+     - 1,028.0
+   * - Worst slack, input to output (ps)
+     - 751.2
+
+The block misses 450 MHz at WC by 112.2 ps in this run. Every failing endpoint, 1,383 in all, is a chain register of the tracker, and every failing path starts at the registered ``advance`` of the victim stage:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 8 40 40
+
+   * - Slack (ps)
+     - Cells
+     - Start
+     - End
+   * - -112.2
+     - 48
+     - ``u_fill_engine/u_victim/advance_q``
+     - ``u_tracker/u_chain/chain_head_o``
+   * - -38.2
+     - 46
+     - ``u_fill_engine/u_victim/advance_q``
+     - ``u_tracker/u_chain/members_q``
+   * - -33.9
+     - 46
+     - ``u_fill_engine/u_victim/advance_q``
+     - ``u_tracker/u_chain/next_q``
+   * - -10.9
+     - 44
+     - ``u_fill_engine/u_victim/advance_q``
+     - ``u_tracker/u_chain/tail_q``
+   * - -8.0
+     - 45
+     - ``u_fill_engine/u_victim/advance_q``
+     - ``u_tracker/u_chain/fp_q``
+   * - -4.5
+     - 45
+     - ``u_fill_engine/u_victim/advance_q``
+     - ``u_tracker/u_chain/chain_valid_o``
+
+On these paths the registered ``advance`` selects one of the two set snapshots, the victim choice gives the grant and the slot, the tracker links the op in A2, the combiner decides the merge from the appended slot, and the chain registers are written. Choosing a victim in both snapshots and selecting the result with ``advance_q`` at the end would take the select off the front of the path. The next paths, from the directory state into the tracker's issue ready and gap registers, pass with 18.2 ps and 46.7 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 11 13 13 28
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst slack (ps)
+     - Worst path
+   * - ``u_fill_engine``
+     - 173,918
+     - 14,594
+     - 20,461.3
+     - 560.4
+     - ``u_victim/advance_q`` to ``u_table/block_slot_q``
+   * - ``u_line_buffer``
+     - 81,800
+     - 10,820
+     - 15,247.8
+     - 164.5
+     - ``u_victim/advance_q`` to ``u_directory/poison_o``
+   * - ``u_tracker``
+     - 37,437
+     - 5,260
+     - 5,636.4
+     - -112.2
+     - ``u_victim/advance_q`` to ``u_chain/chain_head_o``
+   * - ``u_recall_engine``
+     - 31,078
+     - 2,663
+     - 3,544.2
+     - 920.9
+     - ``rst_ni`` to ``recall_block_o``
+   * - ``u_combiner``
+     - 24,419
+     - 3,806
+     - 4,262.8
+     - 188.4
+     - ``u_victim/advance_q`` to ``u_merge/older_q``
+   * - ``u_watch_table``
+     - 17,669
+     - 2,973
+     - 2,788.2
+     - 322.0
+     - ``queued_q`` to ``read_reason_q``
+   * - ``u_response``
+     - 16,852
+     - 3,168
+     - 3,015.2
+     - 1,126.9
+     - ``rst_ni`` to ``u_evt.u_skid.skid_data_q``
+   * - ``u_barrier``
+     - 13,407
+     - 1,506
+     - 1,922.5
+     - 337.7
+     - ``barrier`` to ``forward_state_q``
+   * - ``u_ingress``
+     - 10,321
+     - 1,927
+     - 1,443.9
+     - 457.0
+     - ``u_victim/advance_q`` to ``pending_q``
+   * - ``u_csr``
+     - 5,206
+     - 612
+     - 700.7
+     - 321.9
+     - ``u_victim/advance_q`` to ``perf_event_q``
+   * - top level, reset register and poison queues
+     - 23,853
+     - 766
+     - 2,421.0
+     - 471.0
+     - ``lrd1_tag_i`` to the poison queue storage
+
+A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends. The same run of the RTL before the victim snapshot and the registered performance events gave -762.8 ps, on the path from the A2 line address through the live read of the victim stage, the merge decision and the merged-ops counter.
+
+Before the pipelining
+---------------------
 
 Measured with ``syn/synth.sh build/synth`` on the whole of ``zam_top``, with the recall engine, barrier engine and watch table in. Synthesis took 52 minutes, nearly all of it in abc on one core, and 2.0 GB. The timing run took under two minutes.
 
