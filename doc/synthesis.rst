@@ -481,12 +481,20 @@ The tracker, the combiner, the ingress, the response unit and parts of the fill 
      - 414.8
      - 928.6
      - input to output
-   * - ``zam_fill_victim``
+   * - ``zam_fill_victim``, live read
      - -524.5
      - 790.7
      - input to output, from ``req_line_addr_i`` through the live way read and the snapshot set compare to ``grant_o`` and ``victim_line_addr_o``
+   * - ``zam_fill_victim``, two snapshots
+     - 361.6
+     - 1,071.0
+     - register to output, from ``advance_q`` to ``victim_line_addr_o`` (24 cells)
+   * - ``zam_tracker``, with the two-set look-ahead
+     - -892.4
+     - 208.6
+     - input to output, from ``dir.state`` to ``merge.read_group``
 
-In the tracker the negative classes all start at ``dir.state``, which inside ``zam_top`` is a flop of the directory. The victim stage's input to output path is a real one inside the block: the request comes from the append-stage flops and the grant feeds the directory, table and MSHR writes, so it remains a known issue.
+In the tracker the negative classes all start at ``dir.state``, which inside ``zam_top`` is a flop of the directory. The victim stage with the live read had a real input to output path inside the block, because the request comes from the append-stage flops and the grant feeds the directory, table and MSHR writes. With both candidate sets registered (the "two snapshots" row, 26,965 cells and 689 flops) the live read is gone and the unit passes. The tracker run with the look-ahead is 175 ps worse on its port-to-port path, which the change did not touch. Whether that is abc variation or the extra load of the free mark was not found. Inside ``zam_top`` the issue-to-merge paths from ``dir.state`` pass (see Whole block).
 
 The forwarding loop runs from the execute result register (``u_rmw.new_q`` of stage 3) back to the same register. In the netlists above it went through the one-hot forward select in ``u_forward``, the 64-bit carry-select add or the compare, and the class select of ``u_int_alu``, so one select deeper than an add and a 2:1 mux. We measured it with an OpenSTA query from those registers to themselves:
 
