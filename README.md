@@ -104,10 +104,10 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall, acceptance to last write-back beat | 48 cycles | 16 at most over 16 recalls | `recall_latency` |
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
-| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | not measured on this RTL: the full-block run was started and had not finished; -644.6 ps before the pipelining | `make synth` |
+| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | missed: worst setup slack -112.2 ps at WC, total -39,624.6 ps, 1,383 failing endpoints (435,960 cells, 48,095 flops, 61,444 um2) in the hierarchical run; -644.6 ps before the pipelining (flat) | `make synth SYNTH_HIERARCHICAL=1`; flat `make synth` not run on this RTL |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % and branches 99.9 % in total, every unit at 98.4 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 8 of 10 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic (two slots, five entries) and four of the six fill engine runs; the fill engine table-wait and table-entry helper runs are undecided at 420 s, so the fill ReadUnique property holds only on their helpers | `make formal` |
-| mutants | every row killed | MUTANTS_PENDING | `make mutants` |
+| mutants | every row killed | 32 of 32 rows killed in a clean `.ci/run`, none waived (M24 now killed by the fill engine write-back cases); 6 earlier rows left the table as their lines were rewritten | `make mutants` |
 
 The protocol models pass in `make model` (672,029 and 2,841,528 states), with the pipeline model ordering a victim choice in a recall's acceptance cycle ahead of the recall, as the RTL does. `make synth` gives pre-placement figures only (ideal clock, no wires), described in `doc/synthesis.rst`.
 
@@ -122,7 +122,7 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 
 ## Known issues
 
-- CLOCK_PENDING
+- The clock target is missed. In the hierarchical run of the whole block (`make synth SYNTH_HIERARCHICAL=1`) the worst setup slack at WC is -112.2 ps, and all 1,383 failing endpoints are chain registers of the tracker (`chain_head_o`, `members_q`, `next_q`, `tail_q`, `fp_q`, `chain_valid_o`). Every failing path starts at the registered `advance` of the victim stage, which selects one of the two set snapshots ahead of the victim choice, the link in A2, the merge decision and the chain write (48 cells). Choosing in both snapshots and selecting the result last would shorten it. The flat run (`make synth`), which is the measure, takes about three hours here and was not run on this RTL. The hierarchical run does no optimization across unit boundaries, so its figure is the more pessimistic one. This is the best figure after two rounds of pipelining (-644.6 ps flat before them, -762.8 ps hierarchical before the victim snapshot).
 - A way released by a recall drain in the cycle its set is registered for victim choice is offered one cycle late, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (design review row 19). A way freed by its last pass or by a completed fill is offered at once.
 - `make formal` proves the barrier, recall, watch-table and tracker order properties, and four of the six fill engine runs. The tracker order proof runs the full-size unit with pushes to two fixed slots and five entries only, because no proof with free traffic finished. The fill engine runs `fill_wait` and `fill_table` are undecided within their 420 s limit and are listed in `dv/formal/known_failures.txt`, so the fill engine property (one ReadUnique per miss, none for a line that is held, being filled or in the pending-write-back table) rests on their unproved helpers. The fill runs have not been tried on a planted fault.
 - Layout (`make pnr`) has finished on `zam_fp_alu` and `zam_int_alu` only, and `zam_int_alu` misses setup at WC by 57.3 ps in its unit run (port to port, see above), so `make pnr` fails. The barrier engine run was started and had not finished routing. The other listed units have not been run, and `zam_line_buffer` (79,928 cells) and `zam_fill_engine` (172,987 cells) are past the 40,000 cells of a unit run and have no reduced build yet.
