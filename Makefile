@@ -10,7 +10,7 @@ UNIT_TESTS   := dv/run_tests.sh $(sort $(wildcard dv/unit/*/run.sh)) dv/model/ru
 COVERAGE_DATA = $(abspath $(BUILD)/coverage/data)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage mutants formal model synth pnr soak clean
+.PHONY: all ci lint elab test coverage mutants formal model synth synth-hier pnr soak clean
 
 all: ci
 
@@ -67,6 +67,10 @@ model:
 # SYNTHESIS AND TIMING, OUTSIDE CI
 synth:
 	bash syn/synth.sh $(BUILD)/synth
+
+# The hierarchical run keeps the unit boundaries for the per-unit table.
+synth-hier:
+	bash syn/synth.sh $(BUILD)/synth-hier SYNTH_HIERARCHICAL=1
 
 # RANDOM SOAK, OUTSIDE CI
 # The CI list runs random_everything on four seeds with 30 rounds each. This

@@ -120,7 +120,7 @@ Results
 Whole block
 -----------
 
-The whole of ``zam_top`` was last run with ``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1`` (``make synth`` with ``SYNTH_HIERARCHICAL=1``), which keeps the unit boundaries and gives the per-unit table. The flat run of the same RTL (``make synth``) takes about three hours of abc on one core on this shared machine and has not been run on it. The hierarchical run took about an hour.
+The whole of ``zam_top`` was last run with ``make synth-hier`` (``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``), which keeps the unit boundaries and gives the per-unit table. The flat run of the same RTL (``make synth``) takes about three hours of abc on one core on this shared machine and has not been run on it. The hierarchical run took about an hour.
 
 .. list-table::
    :header-rows: 1
