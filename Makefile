@@ -10,7 +10,7 @@ UNIT_TESTS   := $(sort $(wildcard dv/unit/*/run.sh)) dv/model/run_selftest.sh dv
 COVERAGE_DATA = $(abspath $(BUILD)/coverage/data)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint elab test coverage mutants formal model synth pnr soak clean
+.PHONY: all ci lint elab test coverage mutants formal model synth gatesim gate-x pnr soak clean
 
 all: ci
 
@@ -96,6 +96,19 @@ soak:
 	done; \
 	echo "soak: $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# GATE-LEVEL CHECKS, OUTSIDE CI
+# Both read the netlist that make synth leaves, unless GATE_NETLIST names
+# another. gatesim runs one top-level test in Verilator with the reference
+# model, gate-x resets the netlist from X in Icarus.
+GATE_NETLIST ?= $(BUILD)/synth/results/asap7/zam_top/base/1_2_yosys.v
+GATE_TEST    ?= directed_int
+
+gatesim:
+	bash dv/gate/gatesim.sh $(GATE_NETLIST) $(BUILD)/gatesim $(GATE_TEST)
+
+gate-x:
+	bash dv/gate/gate_x.sh $(GATE_NETLIST) $(BUILD)/gate_x
 
 # PLACE AND ROUTE, OUTSIDE CI
 pnr:

@@ -1,0 +1,9 @@
+// Empty stand-in for the testbench cover points in gate-level runs.
+module zam_tb_coverage (
+    input logic clk
+);
+
+  // The cover points sample names inside the RTL hierarchy, which the
+  // flattened netlist does not keep.
+
+endmodule
