@@ -3,7 +3,7 @@ set -uo pipefail
 
 netlist=${1:?usage: gatesim.sh NETLIST BUILD_DIR [TEST]}
 build=${2:?usage: gatesim.sh NETLIST BUILD_DIR [TEST]}
-test=${3:-directed_int}
+test=${3:-random_everything_1}
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 limit=${ZAM_GATE_TIMEOUT:-3600}
@@ -18,7 +18,13 @@ fail() {
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
 [ -f "$netlist" ] || fail "no netlist at $netlist"
 netlist=$(realpath "$netlist")
-cell_models=("$cells"/*RVT*.v "$cells/empty.v")
+
+# Verilator runs the sequential UDPs of the platform's flop models as
+# blocking updates, which race with every process that samples on the same
+# edge. The flops come from the platform's own Verilator models in dff.v and
+# from zam_gate_dff.v instead, and the combinational cells stay as they are.
+cell_models=("$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v "$cells/dff.v" "$cells/empty.v"
+  "$root/dv/gate/zam_gate_dff.v")
 for model in "${cell_models[@]}"; do
   [ -f "$model" ] || fail "missing cell model $model"
 done
