@@ -423,3 +423,54 @@ Not run
 - Floorplan, placement, clock tree, routing and the timing after them. ``make pnr`` is separate.
 - Hold and BC figures. With an ideal clock they say little before the clock tree.
 - Gate-level simulation of the netlist.
+
+Gate-level checks
+=================
+
+Two checks run on the synthesized netlist outside CI. Both read the netlist that ``make synth`` leaves in ``build/synth/results/asap7/zam_top/base/1_2_yosys.v``, or the one named by ``GATE_NETLIST``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Target
+     - Simulator
+     - Check
+   * - ``make gatesim``
+     - Verilator
+     - One top-level test (``GATE_TEST``, default ``random_everything_1``, on its seed from the test list) with the testbench and the C reference model over DPI, as in ``make test``. It fails as the test does.
+   * - ``make gate-x``
+     - Icarus Verilog
+     - Every flop of the netlist starts at X, the inputs are held at zero, and the control outputs are checked through reset and 32 idle cycles after it.
+
+The netlist takes the place of ``rtl/zam.f`` in the testbench build. The bound checkers and the cover points are left out, because they name signals inside the RTL hierarchy, and ``dv/gate/zam_tb_coverage.sv`` stands in for the cover points. The register files use the models of ``dv/models``, as in the RTL tests.
+
+Cell models
+-----------
+
+Both checks use the platform's combinational cell models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` unchanged. Verilator 5.052 builds the flop models too, with their sequential UDPs, and ignores their specify blocks. It updates a UDP flop like a blocking assignment, though. In a two-flop test the testbench sampled a flop output on the same clock edge and saw the new value in every cycle, so the testbench and the register file models would race the netlist. ``make gatesim`` therefore takes its flops from the platform's Verilator models in ``dff.v`` (``DFFHQNx1`` to ``DFFHQNx3``) and from ``dv/gate/zam_gate_dff.v`` (``DFFHQx4``), which update with a nonblocking assignment. A netlist with any other sequential cell does not build. Icarus runs the platform's UDP flops as they are, so ``make gate-x`` starts every flop at X.
+
+Reset from X
+------------
+
+The testbench ``dv/gate/zam_gate_x_tb.sv`` holds ``rst_ni`` low for one cycle, the shortest reset the unit allows, and then again for four cycles in a second run. It samples the outputs on the falling edge and expects the following. An X, a Z or another value fails the run, which prints the first failing output and its cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cycle
+     - Expected
+   * - while ``rst_ni`` is low, from time zero
+     - every ready and valid output and ``irq_o`` low
+   * - first cycle after ``rst_ni`` rises
+     - every ready and valid output and ``irq_o`` low
+   * - second to 33rd cycle after ``rst_ni`` rises
+     - ``req_ready_o``, ``rcq_ready_o``, ``lrd0_ready_o``, ``lrd1_ready_o``, ``lwa_ready_o`` and ``pready_o`` high, and ``rsp_valid_o``, ``lrq_valid_o``, ``lwr0_valid_o``, ``lwr1_valid_o``, ``rcs_valid_o``, ``evt_valid_o``, ``irq_o`` and ``pslverr_o`` low
+
+``pslverr_o`` comes from a register of the APB block that is not gated by the reset, so it is checked from the second cycle only. Data outputs are not checked, because they mean nothing while their valid is low.
+
+Results
+-------
+
+Neither check has run on a netlist of the whole block yet. The flow was tried on a unit netlist of ``zam_barrier`` (13,477 cells) for the cell models, and ``make gatesim`` was tried with the RTL given as the netlist.
