@@ -102,7 +102,7 @@ soak:
 # another. gatesim runs one top-level test in Verilator with the reference
 # model, gate-x resets the netlist from X in Icarus.
 GATE_NETLIST ?= $(BUILD)/synth/results/asap7/zam_top/base/1_2_yosys.v
-GATE_TEST    ?= random_everything_1
+GATE_TEST    ?= directed_int
 
 gatesim:
 	bash dv/gate/gatesim.sh $(GATE_NETLIST) $(BUILD)/gatesim $(GATE_TEST)

@@ -427,33 +427,36 @@ Not run
 Gate-level checks
 =================
 
-Two checks run on the synthesized netlist outside CI. Both read the netlist that ``make synth`` leaves in ``build/synth/results/asap7/zam_top/base/1_2_yosys.v``, or the one named by ``GATE_NETLIST``.
+Two checks run on the synthesized netlist outside CI. Both read the netlist that ``make synth`` leaves in ``build/synth/results/asap7/zam_top/base/1_2_yosys.v``, or the one named by ``GATE_NETLIST``. Both simulate it in Icarus Verilog with the platform's cell models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (``*RVT*.v`` and ``empty.v``), unchanged, so every flop of the netlist starts at X. The register files use the models of ``dv/models``, as in the RTL tests.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 18 64
+   :widths: 18 82
 
    * - Target
-     - Simulator
      - Check
    * - ``make gatesim``
-     - Verilator
-     - One top-level test (``GATE_TEST``, default ``random_everything_1``, on its seed from the test list) with the testbench and the C reference model over DPI, as in ``make test``. It fails as the test does.
+     - One top-level test (``GATE_TEST``, default ``directed_int``, on its seed from the test list) passes on the netlist, checked by the testbench and the C reference model over DPI.
    * - ``make gate-x``
-     - Icarus Verilog
-     - Every flop of the netlist starts at X, the inputs are held at zero, and the control outputs are checked through reset and 32 idle cycles after it.
+     - From an all-X start with the inputs held at zero, the control outputs are known and correct through reset and 32 idle cycles after it.
 
-The netlist takes the place of ``rtl/zam.f`` in the testbench build. The bound checkers and the cover points are left out, because they name signals inside the RTL hierarchy, and ``dv/gate/zam_tb_coverage.sv`` stands in for the cover points. The register files use the models of ``dv/models``, as in the RTL tests.
+Top-level test on the netlist
+-----------------------------
 
-Cell models
------------
+The testbench needs Verilator for its classes and the DPI model, and Verilator cannot run this netlist. It reads the platform's flop models, but it updates their sequential UDPs like blocking assignments, so a process that samples a flop output on the same clock edge sees the new value (shown with a one-flop testbench). On the whole block it also did not finish: on the hierarchical netlist of the block it was still reading the design after 30 minutes at 4.2 GB, and reading the same netlist mapped to generic gates took 8.7 GB before we stopped it. ``make gatesim`` (``dv/gate/gatesim.sh``) therefore runs the test in three steps:
 
-Both checks use the platform's combinational cell models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` unchanged. Verilator 5.052 builds the flop models too, with their sequential UDPs, and ignores their specify blocks. It updates a UDP flop like a blocking assignment, though. In a two-flop test the testbench sampled a flop output on the same clock edge and saw the new value in every cycle, so the testbench and the register file models would race the netlist. ``make gatesim`` therefore takes its flops from the platform's Verilator models in ``dff.v`` (``DFFHQNx1`` to ``DFFHQNx3``) and from ``dv/gate/zam_gate_dff.v`` (``DFFHQx4``), which update with a nonblocking assignment. A netlist with any other sequential cell does not build. Icarus runs the platform's UDP flops as they are, so ``make gate-x`` starts every flop at X.
+#. The testbench runs the test on the RTL against the reference model. ``dv/gate/zam_gate_recorder.sv``, bound into ``zam_top``, writes the inputs that the unit samples in every cycle. Nothing else is taken from this run.
+#. ``dv/gate/zam_gate_replay_tb.sv`` drives those inputs into the netlist in Icarus and writes its outputs in every cycle, sampled half a cycle after the inputs change. A cycle is marked when a control output, or the payload of an asserted valid, is X or Z.
+#. The testbench is built again with ``dv/gate/zam_gate_playback.sv`` in place of the RTL. That module presents the netlist outputs cycle by cycle and compares the inputs that the testbench drives with the recorded ones. The testbench, its models and the reference model then run the test and check the netlist outputs as they check the RTL.
+
+The third run fails when the test fails, when a cycle is marked unknown, or when the testbench drives an input that differs from the recording, because the netlist outputs are then no longer an answer to that input. The bound checkers and the cover points name signals inside the RTL, so the third build leaves them out, and ``dv/gate/zam_tb_coverage.sv`` stands in for the cover points.
+
+The netlist simulates at about four cycles a second in Icarus, so the default test is a short one. ``directed_int`` runs 240 integer atomics over every function and size in 578 cycles.
 
 Reset from X
 ------------
 
-The testbench ``dv/gate/zam_gate_x_tb.sv`` holds ``rst_ni`` low for one cycle, the shortest reset the unit allows, and then again for four cycles in a second run. It samples the outputs on the falling edge and expects the following. An X, a Z or another value fails the run, which prints the first failing output and its cycle.
+``make gate-x`` (``dv/gate/gate_x.sh`` with ``dv/gate/zam_gate_x_tb.sv``) holds ``rst_ni`` low for one cycle, the shortest reset the unit allows, and then again for four cycles in a second run. It samples the outputs on the falling edge and expects the following. An X, a Z or another value fails the run, which prints the first failing output and its cycle.
 
 .. list-table::
    :header-rows: 1
@@ -473,4 +476,18 @@ The testbench ``dv/gate/zam_gate_x_tb.sv`` holds ``rst_ni`` low for one cycle, t
 Results
 -------
 
-Neither check has run on a netlist of the whole block yet. The flow was tried on a unit netlist of ``zam_barrier`` (13,477 cells) for the cell models, and ``make gatesim`` was tried with the RTL given as the netlist.
+The netlist of ``make synth`` on the current RTL did not exist yet when these checks were written, so they were run on the netlist of the hierarchical run (``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``, 47,822 flops and 28 macros), with ``GATE_NETLIST`` pointing at it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Target
+     - Result
+     - Figures
+   * - ``make gate-x``
+     - pass
+     - Both resets, 14 control outputs known over 33 cycles. 8 min 49 s and 4.5 GB, nearly all of it in the Icarus build.
+   * - ``make gatesim``
+     - fail
+     - The RTL run passed and the netlist ran the 578 recorded cycles, but outputs were unknown from cycle 69 on, so the checked run stopped.

@@ -1,0 +1,242 @@
+// Replays recorded inputs into the synthesized netlist and writes its outputs.
+module zam_gate_replay_tb;
+  import zam_pkg::*;
+
+`include "zam_gate_ports.svh"
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // INPUTS
+  logic                       rst_ni;
+  logic                       req_valid_i;
+  logic [      ZAM_TXN_W-1:0] req_txn_id_i;
+  logic [      ZAM_SRC_W-1:0] req_src_id_i;
+  logic [                3:0] req_opcode_i;
+  logic [                3:0] req_func_i;
+  logic [                2:0] req_size_i;
+  logic [                1:0] req_fp_fmt_i;
+  logic [     ZAM_ADDR_W-1:0] req_addr_i;
+  logic [ ZAM_REQ_DATA_W-1:0] req_data_i;
+  logic                       rsp_ready_i;
+  logic                       lrq_ready_i;
+  logic                       lrd0_valid_i;
+  logic [     ZAM_MSHR_W-1:0] lrd0_tag_i;
+  logic                       lrd0_beat_i;
+  logic [     ZAM_BEAT_W-1:0] lrd0_data_i;
+  logic                       lrd0_poison_i;
+  logic                       lrd1_valid_i;
+  logic [     ZAM_MSHR_W-1:0] lrd1_tag_i;
+  logic                       lrd1_beat_i;
+  logic [     ZAM_BEAT_W-1:0] lrd1_data_i;
+  logic                       lrd1_poison_i;
+  logic                       lwr0_ready_i;
+  logic                       lwr1_ready_i;
+  logic                       lwa_valid_i;
+  logic [   ZAM_WB_TAG_W-1:0] lwa_tag_i;
+  logic                       rcq_valid_i;
+  logic [ZAM_LINE_ADDR_W-1:0] rcq_addr_i;
+  logic                       rcs_ready_i;
+  logic                       evt_ready_i;
+  logic                       psel_i;
+  logic                       penable_i;
+  logic                       pwrite_i;
+  logic [ ZAM_APB_ADDR_W-1:0] paddr_i;
+  logic [ ZAM_APB_DATA_W-1:0] pwdata_i;
+  logic [                3:0] pstrb_i;
+  logic [                2:0] pprot_i;
+
+  // OUTPUTS
+  logic                       req_ready_o;
+  logic                       rsp_valid_o;
+  logic [      ZAM_TXN_W-1:0] rsp_txn_id_o;
+  logic [      ZAM_SRC_W-1:0] rsp_src_id_o;
+  logic [                3:0] rsp_status_o;
+  logic [      ZAM_RET_W-1:0] rsp_data_o;
+  logic                       lrq_valid_o;
+  logic [ZAM_LINE_ADDR_W-1:0] lrq_addr_o;
+  logic [     ZAM_MSHR_W-1:0] lrq_tag_o;
+  logic                       lrd0_ready_o;
+  logic                       lrd1_ready_o;
+  logic                       lwr0_valid_o;
+  logic [ZAM_LINE_ADDR_W-1:0] lwr0_addr_o;
+  logic [   ZAM_WB_TAG_W-1:0] lwr0_tag_o;
+  logic                       lwr0_beat_o;
+  logic [     ZAM_BEAT_W-1:0] lwr0_data_o;
+  logic                       lwr0_poison_o;
+  logic                       lwr1_valid_o;
+  logic [ZAM_LINE_ADDR_W-1:0] lwr1_addr_o;
+  logic [   ZAM_WB_TAG_W-1:0] lwr1_tag_o;
+  logic                       lwr1_beat_o;
+  logic [     ZAM_BEAT_W-1:0] lwr1_data_o;
+  logic                       lwr1_poison_o;
+  logic                       lwa_ready_o;
+  logic                       rcq_ready_o;
+  logic                       rcs_valid_o;
+  logic [ZAM_LINE_ADDR_W-1:0] rcs_addr_o;
+  logic                       rcs_status_o;
+  logic                       evt_valid_o;
+  logic                       evt_type_o;
+  logic [      ZAM_SRC_W-1:0] evt_src_id_o;
+  logic [      ZAM_TXN_W-1:0] evt_txn_id_o;
+  logic [ZAM_LINE_ADDR_W-1:0] evt_addr_o;
+  logic [                1:0] evt_reason_o;
+  logic [  ZAM_BARRIER_W-1:0] evt_barrier_o;
+  logic                       evt_generation_o;
+  logic [ ZAM_APB_DATA_W-1:0] prdata_o;
+  logic                       pready_o;
+  logic                       pslverr_o;
+  logic                       irq_o;
+
+  zam_top u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (req_valid_i),
+      .req_ready_o     (req_ready_o),
+      .req_txn_id_i    (req_txn_id_i),
+      .req_src_id_i    (req_src_id_i),
+      .req_opcode_i    (req_opcode_i),
+      .req_func_i      (req_func_i),
+      .req_size_i      (req_size_i),
+      .req_fp_fmt_i    (req_fp_fmt_i),
+      .req_addr_i      (req_addr_i),
+      .req_data_i      (req_data_i),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_ready_i     (rsp_ready_i),
+      .rsp_txn_id_o    (rsp_txn_id_o),
+      .rsp_src_id_o    (rsp_src_id_o),
+      .rsp_status_o    (rsp_status_o),
+      .rsp_data_o      (rsp_data_o),
+      .lrq_valid_o     (lrq_valid_o),
+      .lrq_ready_i     (lrq_ready_i),
+      .lrq_addr_o      (lrq_addr_o),
+      .lrq_tag_o       (lrq_tag_o),
+      .lrd0_valid_i    (lrd0_valid_i),
+      .lrd0_ready_o    (lrd0_ready_o),
+      .lrd0_tag_i      (lrd0_tag_i),
+      .lrd0_beat_i     (lrd0_beat_i),
+      .lrd0_data_i     (lrd0_data_i),
+      .lrd0_poison_i   (lrd0_poison_i),
+      .lrd1_valid_i    (lrd1_valid_i),
+      .lrd1_ready_o    (lrd1_ready_o),
+      .lrd1_tag_i      (lrd1_tag_i),
+      .lrd1_beat_i     (lrd1_beat_i),
+      .lrd1_data_i     (lrd1_data_i),
+      .lrd1_poison_i   (lrd1_poison_i),
+      .lwr0_valid_o    (lwr0_valid_o),
+      .lwr0_ready_i    (lwr0_ready_i),
+      .lwr0_addr_o     (lwr0_addr_o),
+      .lwr0_tag_o      (lwr0_tag_o),
+      .lwr0_beat_o     (lwr0_beat_o),
+      .lwr0_data_o     (lwr0_data_o),
+      .lwr0_poison_o   (lwr0_poison_o),
+      .lwr1_valid_o    (lwr1_valid_o),
+      .lwr1_ready_i    (lwr1_ready_i),
+      .lwr1_addr_o     (lwr1_addr_o),
+      .lwr1_tag_o      (lwr1_tag_o),
+      .lwr1_beat_o     (lwr1_beat_o),
+      .lwr1_data_o     (lwr1_data_o),
+      .lwr1_poison_o   (lwr1_poison_o),
+      .lwa_valid_i     (lwa_valid_i),
+      .lwa_ready_o     (lwa_ready_o),
+      .lwa_tag_i       (lwa_tag_i),
+      .rcq_valid_i     (rcq_valid_i),
+      .rcq_ready_o     (rcq_ready_o),
+      .rcq_addr_i      (rcq_addr_i),
+      .rcs_valid_o     (rcs_valid_o),
+      .rcs_ready_i     (rcs_ready_i),
+      .rcs_addr_o      (rcs_addr_o),
+      .rcs_status_o    (rcs_status_o),
+      .evt_valid_o     (evt_valid_o),
+      .evt_ready_i     (evt_ready_i),
+      .evt_type_o      (evt_type_o),
+      .evt_src_id_o    (evt_src_id_o),
+      .evt_txn_id_o    (evt_txn_id_o),
+      .evt_addr_o      (evt_addr_o),
+      .evt_reason_o    (evt_reason_o),
+      .evt_barrier_o   (evt_barrier_o),
+      .evt_generation_o(evt_generation_o),
+      .psel_i          (psel_i),
+      .penable_i       (penable_i),
+      .pwrite_i        (pwrite_i),
+      .paddr_i         (paddr_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .pprot_i         (pprot_i),
+      .prdata_o        (prdata_o),
+      .pready_o        (pready_o),
+      .pslverr_o       (pslverr_o),
+      .irq_o           (irq_o)
+  );
+
+  localparam int unsigned INPUT_W = $bits(`ZAM_GATE_INPUTS);
+  localparam int unsigned OUTPUT_W = $bits(`ZAM_GATE_OUTPUTS);
+
+  // A cycle is marked unknown when a control output is X or Z, or the
+  // payload of an asserted valid is. pslverr_o comes from a register that
+  // has no reset value before the first reset ends, so it counts from the
+  // second cycle after rst_ni first rises.
+  bit ports_opened = 1'b0;
+  int unsigned cycles_out_of_reset = 0;
+
+  function automatic bit unknown_outputs();
+    if ((^`ZAM_GATE_CONTROLS) === 1'bx) return 1'b1;
+    if (ports_opened && pslverr_o !== 1'b0 && pslverr_o !== 1'b1) return 1'b1;
+    if (rsp_valid_o && (^{rsp_txn_id_o, rsp_src_id_o, rsp_status_o, rsp_data_o}) === 1'bx) return 1'b1;
+    if (lrq_valid_o && (^{lrq_addr_o, lrq_tag_o}) === 1'bx) return 1'b1;
+    if (lwr0_valid_o && (^{lwr0_addr_o, lwr0_tag_o, lwr0_beat_o, lwr0_data_o, lwr0_poison_o}) === 1'bx)
+      return 1'b1;
+    if (lwr1_valid_o && (^{lwr1_addr_o, lwr1_tag_o, lwr1_beat_o, lwr1_data_o, lwr1_poison_o}) === 1'bx)
+      return 1'b1;
+    if (rcs_valid_o && (^{rcs_addr_o, rcs_status_o}) === 1'bx) return 1'b1;
+    if (evt_valid_o && (^{evt_type_o, evt_src_id_o, evt_txn_id_o, evt_addr_o, evt_reason_o,
+                          evt_barrier_o, evt_generation_o}) === 1'bx) return 1'b1;
+    if (psel_i && penable_i && pready_o && !pwrite_i && (^prdata_o) === 1'bx) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // REPLAY
+  // Inputs change on the falling edge and the outputs are sampled half a
+  // cycle later, before the rising edge that the testbench samples them on.
+  initial begin
+    string inputs_path;
+    string outputs_path;
+    int inputs_file;
+    int outputs_file;
+    logic [INPUT_W-1:0] vector;
+    logic [OUTPUT_W-1:0] sampled;
+    logic [OUTPUT_W-1:0] known;
+    int cycles;
+
+    if (!$value$plusargs("gate_inputs=%s", inputs_path) ||
+        !$value$plusargs("gate_outputs=%s", outputs_path)) begin
+      $display("FAIL gate_replay: +gate_inputs= and +gate_outputs= are needed");
+      $finish;
+    end
+    inputs_file  = $fopen(inputs_path, "r");
+    outputs_file = $fopen(outputs_path, "w");
+    if (inputs_file == 0 || outputs_file == 0) begin
+      $display("FAIL gate_replay: cannot open %s or %s", inputs_path, outputs_path);
+      $finish;
+    end
+
+    cycles = 0;
+    while ($fscanf(inputs_file, "%h\n", vector) == 1) begin
+      `ZAM_GATE_INPUTS = vector;
+      if (!rst_ni) cycles_out_of_reset = 0;
+      else cycles_out_of_reset++;
+      if (cycles_out_of_reset >= 2) ports_opened = 1'b1;
+      #0.5;
+      sampled = `ZAM_GATE_OUTPUTS;
+      for (int unsigned index = 0; index < OUTPUT_W; index++) known[index] = sampled[index] === 1'b1;
+      $fwrite(outputs_file, "%h %0d\n", known, unknown_outputs());
+      cycles++;
+      @(negedge clk);
+    end
+
+    $fclose(outputs_file);
+    $display("PASS gate_replay %0d cycles", cycles);
+    $finish;
+  end
+
+endmodule
