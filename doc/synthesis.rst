@@ -487,7 +487,9 @@ The netlist of ``make synth`` on the current RTL did not exist yet when these ch
      - Figures
    * - ``make gate-x``
      - pass
-     - Both resets, 14 control outputs known over 33 cycles. 8 min 49 s and 4.5 GB, nearly all of it in the Icarus build.
+     - Both resets, 14 control outputs known over 33 cycles. 8 min 49 s in all (4 min 47 s for the Icarus build, about 2 min for each run) and 4.5 GB.
    * - ``make gatesim``
      - fail
-     - The RTL run passed and the netlist ran the 578 recorded cycles, but outputs were unknown from cycle 69 on, so the checked run stopped.
+     - The RTL run passed and the netlist ran all 578 recorded cycles of ``directed_int``, but ``irq_o`` of the netlist is X from cycle 69 on, so the checked run stops there. The cycle was found with a copy of the replay bench that prints every unknown output.
+
+A dump of the same replay shows the first X after the ports open in cycle 11, on the grant of ``u_fill_engine.u_victim`` and on the fill ready outputs of the line buffer to the fill engine. The victim stage computes its grant without its request valid, from the request address and its snapshot registers, which are not reset, so an X grant there may be harmless. What drives ``irq_o`` to X in cycle 69 was not found, so it is not known whether it is a fault of the design or pessimism of the X simulation. ``make gatesim`` therefore stays failing on this netlist.
