@@ -476,20 +476,20 @@ Reset from X
 Results
 -------
 
-The netlist of ``make synth`` on the current RTL did not exist yet when these checks were written, so they were run on the netlist of the hierarchical run (``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``, 47,822 flops and 28 macros), with ``GATE_NETLIST`` pointing at it.
+Both checks pass on the netlist of ``make synth`` on the current RTL (flat, 402,953 cells with 47,236 flops and 28 macros), run with ``GATE_NETLIST`` pointing at it:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 22 12 66
 
    * - Target
      - Result
      - Figures
    * - ``make gate-x``
      - pass
-     - Both resets, 14 control outputs known over 33 cycles. 8 min 49 s in all (4 min 47 s for the Icarus build, about 2 min for each run) and 4.5 GB.
+     - Both resets, 14 control outputs known over 33 cycles. 3 min 11 s and 4.0 GB.
    * - ``make gatesim``
-     - fail
-     - The RTL run passed and the netlist ran all 578 recorded cycles of ``directed_int``, but ``irq_o`` of the netlist is X from cycle 69 on, so the checked run stops there. The cycle was found with a copy of the replay bench that prints every unknown output.
+     - pass
+     - ``directed_int``, 240 operations in 578 cycles, checked against the reference model, no unknown output. 7 min 30 s and 4.0 GB.
 
-A dump of the same replay shows the first X after the ports open in cycle 11, on the grant of ``u_fill_engine.u_victim`` and on the fill ready outputs of the line buffer to the fill engine. The victim stage computes its grant without its request valid, from the request address and its snapshot registers, which are not reset, so an X grant there may be harmless. What drives ``irq_o`` to X in cycle 69 was not found, so it is not known whether it is a fault of the design or pessimism of the X simulation. ``make gatesim`` therefore stays failing on this netlist.
+Before that netlist existed we ran both checks on the netlist of the hierarchical run (``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``, 47,822 flops). ``make gate-x`` passed there as well, but ``make gatesim`` stopped in cycle 69, where ``irq_o`` became X. A dump of that replay traces it back to the bank read slots of the line buffer, which became X from cycle 60 on, to X read data and ECC flags of bank 0 in cycle 67, and to an X error report of bank 0 to the register block in cycle 68. The flat netlist of the same RTL has no unknown output in the same test, so the X comes from how the hierarchical netlist was mapped or from X pessimism in it, and it was not traced further.
