@@ -642,3 +642,73 @@ Not run
 - Floorplan, placement, clock tree, routing and the timing after them are not part of ``make synth``. The unit layouts are in the Layout section.
 - Hold and BC figures. With an ideal clock they say little before the clock tree.
 - Gate-level simulation of the netlist.
+
+Gate-level checks
+=================
+
+Two checks run on the synthesized netlist outside CI. Both read the netlist that ``make synth`` leaves in ``build/synth/results/asap7/zam_top/base/1_2_yosys.v``, or the one named by ``GATE_NETLIST``. Both simulate it in Icarus Verilog with the platform's cell models from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (``*RVT*.v`` and ``empty.v``), unchanged, so every flop of the netlist starts at X. The register files use the models of ``dv/models``, as in the RTL tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Check
+   * - ``make gatesim``
+     - One top-level test (``GATE_TEST``, default ``directed_int``, on its seed from the test list) passes on the netlist, checked by the testbench and the C reference model over DPI.
+   * - ``make gate-x``
+     - From an all-X start with the inputs held at zero, the control outputs are known and correct through reset and 32 idle cycles after it.
+
+Top-level test on the netlist
+-----------------------------
+
+The testbench needs Verilator for its classes and the DPI model, and Verilator cannot run this netlist. It reads the platform's flop models, but it updates their sequential UDPs like blocking assignments, so a process that samples a flop output on the same clock edge sees the new value (shown with a one-flop testbench). On the whole block it also did not finish: on the hierarchical netlist of the block it was still reading the design after 30 minutes at 4.2 GB, and reading the same netlist mapped to generic gates took 8.7 GB before we stopped it. ``make gatesim`` (``dv/gate/gatesim.sh``) therefore runs the test in three steps:
+
+#. The testbench runs the test on the RTL against the reference model. ``dv/gate/zam_gate_recorder.sv``, bound into ``zam_top``, writes the inputs that the unit samples in every cycle. Nothing else is taken from this run.
+#. ``dv/gate/zam_gate_replay_tb.sv`` drives those inputs into the netlist in Icarus and writes its outputs in every cycle, sampled half a cycle after the inputs change. A cycle is marked when a control output, or the payload of an asserted valid, is X or Z.
+#. The testbench is built again with ``dv/gate/zam_gate_playback.sv`` in place of the RTL. That module presents the netlist outputs cycle by cycle and compares the inputs that the testbench drives with the recorded ones. The testbench, its models and the reference model then run the test and check the netlist outputs as they check the RTL.
+
+The third run fails when the test fails, when a cycle is marked unknown, or when the testbench drives an input that differs from the recording, because the netlist outputs are then no longer an answer to that input. The bound checkers and the cover points name signals inside the RTL, so the third build leaves them out, and ``dv/gate/zam_tb_coverage.sv`` stands in for the cover points.
+
+The netlist simulates at about four cycles a second in Icarus, so the default test is a short one. ``directed_int`` runs 240 integer atomics over every function and size in 578 cycles.
+
+Reset from X
+------------
+
+``make gate-x`` (``dv/gate/gate_x.sh`` with ``dv/gate/zam_gate_x_tb.sv``) holds ``rst_ni`` low for one cycle, the shortest reset the unit allows, and then again for four cycles in a second run. It samples the outputs on the falling edge and expects the following. An X, a Z or another value fails the run, which prints the first failing output and its cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cycle
+     - Expected
+   * - while ``rst_ni`` is low, from time zero
+     - every ready and valid output and ``irq_o`` low
+   * - first cycle after ``rst_ni`` rises
+     - every ready and valid output and ``irq_o`` low
+   * - second to 33rd cycle after ``rst_ni`` rises
+     - ``req_ready_o``, ``rcq_ready_o``, ``lrd0_ready_o``, ``lrd1_ready_o``, ``lwa_ready_o`` and ``pready_o`` high, and ``rsp_valid_o``, ``lrq_valid_o``, ``lwr0_valid_o``, ``lwr1_valid_o``, ``rcs_valid_o``, ``evt_valid_o``, ``irq_o`` and ``pslverr_o`` low
+
+``pslverr_o`` comes from a register of the APB block that is not gated by the reset, so it is checked from the second cycle only. Data outputs are not checked, because they mean nothing while their valid is low.
+
+Results
+-------
+
+Both checks pass on the netlist of ``make synth`` on the current RTL (flat, 402,953 cells with 47,236 flops and 28 macros), run with ``GATE_NETLIST`` pointing at it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Target
+     - Result
+     - Figures
+   * - ``make gate-x``
+     - pass
+     - Both resets, 14 control outputs known over 33 cycles. 3 min 11 s and 4.0 GB.
+   * - ``make gatesim``
+     - pass
+     - ``directed_int``, 240 operations in 578 cycles, checked against the reference model, no unknown output. 7 min 30 s and 4.0 GB.
+
+Before that netlist existed we ran both checks on the netlist of the hierarchical run (``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``, 47,822 flops). ``make gate-x`` passed there as well, but ``make gatesim`` stopped in cycle 69, where ``irq_o`` became X. A dump of that replay traces it back to the bank read slots of the line buffer, which became X from cycle 60 on, to X read data and ECC flags of bank 0 in cycle 67, and to an X error report of bank 0 to the register block in cycle 68. The flat netlist of the same RTL has no unknown output in the same test, so the X comes from how the hierarchical netlist was mapped or from X pessimism in it, and it was not traced further.
