@@ -106,8 +106,9 @@ soak:
 
 # GATE-LEVEL CHECKS, OUTSIDE CI
 # Both read the netlist that make synth leaves, unless GATE_NETLIST names
-# another. gatesim runs one top-level test in Verilator with the reference
-# model, gate-x resets the netlist from X in Icarus.
+# another. gatesim replays one top-level test into the netlist in Icarus and
+# checks its outputs with the testbench and the reference model, gate-x resets
+# the netlist from X in Icarus.
 GATE_NETLIST ?= $(BUILD)/synth/results/asap7/zam_top/base/1_2_yosys.v
 GATE_TEST    ?= directed_int
 

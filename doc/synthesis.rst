@@ -265,6 +265,8 @@ On these paths the registered ``advance`` selects one of the two set snapshots, 
 
 A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends. The same run of the RTL before the victim snapshot and the registered performance events gave -762.8 ps, on the path from the A2 line address through the live read of the victim stage, the merge decision and the merged-ops counter.
 
+The flat run (``make synth``) of that earlier RTL finished after 2 hours 55 minutes of abc and shows how much the unit boundaries cost. It gave -20.3 ps worst setup slack at WC and -217.8 ps total (402,953 cells, 47,264 flops, 58,039.8 um2). Its register-to-register paths all pass, the worst with 18.9 ps from the directory state to the tracker's pass register. Its only failing endpoints are 22 bits of ``u_csr.overflow_q`` (``ERRLOG_OVERFLOW``), on a path from ``psel_i`` with its 30 % input delay through the error log clear into the saturating counter (32 cells). The changes since then did not touch that path. The flat run of the current RTL was not finished when this note was written.
+
 Before the pipelining
 ---------------------
 
@@ -641,7 +643,6 @@ Not run
 
 - Floorplan, placement, clock tree, routing and the timing after them are not part of ``make synth``. The unit layouts are in the Layout section.
 - Hold and BC figures. With an ideal clock they say little before the clock tree.
-- Gate-level simulation of the netlist.
 
 Gate-level checks
 =================
@@ -695,7 +696,7 @@ Reset from X
 Results
 -------
 
-Both checks pass on the netlist of ``make synth`` on the current RTL (flat, 402,953 cells with 47,236 flops and 28 macros), run with ``GATE_NETLIST`` pointing at it:
+Both checks pass on the flat netlist of ``make synth`` of the RTL before the two-set victim snapshot, the registered performance events and the drain priority of the watch table (402,953 cells with 47,264 flops and 28 macros), run with ``GATE_NETLIST`` pointing at it. The netlist of the current RTL was not ready in time, so the checks have not run on it.
 
 .. list-table::
    :header-rows: 1
@@ -711,4 +712,4 @@ Both checks pass on the netlist of ``make synth`` on the current RTL (flat, 402,
      - pass
      - ``directed_int``, 240 operations in 578 cycles, checked against the reference model, no unknown output. 7 min 30 s and 4.0 GB.
 
-Before that netlist existed we ran both checks on the netlist of the hierarchical run (``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``, 47,822 flops). ``make gate-x`` passed there as well, but ``make gatesim`` stopped in cycle 69, where ``irq_o`` became X. A dump of that replay traces it back to the bank read slots of the line buffer, which became X from cycle 60 on, to X read data and ECC flags of bank 0 in cycle 67, and to an X error report of bank 0 to the register block in cycle 68. The flat netlist of the same RTL has no unknown output in the same test, so the X comes from how the hierarchical netlist was mapped or from X pessimism in it, and it was not traced further.
+Before that netlist existed we ran both checks on the netlist of the hierarchical run of the same RTL (``make synth-hier``, 47,822 flops). ``make gate-x`` passed there as well, but ``make gatesim`` stopped in cycle 69, where ``irq_o`` became X. A dump of that replay traces it back to the bank read slots of the line buffer, which became X from cycle 60 on, to X read data and ECC flags of bank 0 in cycle 67, and to an X error report of bank 0 to the register block in cycle 68. The flat netlist of the same RTL has no unknown output in the same test, so the X comes from how the hierarchical netlist was mapped or from X pessimism in it, and it was not traced further.
