@@ -254,7 +254,7 @@ Barrier and wait tests
      - U5
    * - ``wake_behind_store_wakes``
      - 112 watchers of eight lines woken by stores while a watched line of another set is recalled or evicted in the middle of the stream, with event ready high in 50 % to 100 % of the cycles
-     - every watcher woken exactly once, WRITE for the stored lines, RECALL or EVICT for the other line, and in at least one round that wake leaves before the last store wake
+     - every watcher woken exactly once, WRITE for the stored lines, RECALL or EVICT for the other line, in at least one round that wake leaves before the last store wake, and at most 22 store wakes leave between the line leaving and its first leave wake
      - U5, C2
 
 Error, register and reset tests

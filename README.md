@@ -88,7 +88,7 @@ It runs these targets in order:
 | `make formal` | SymbiYosys proofs of the ordering and once-only rules (`doc/formal.rst`); a proof that fails, times out or is undecided fails the target unless it is listed in `dv/formal/known_failures.txt` |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, deliberate test bugs applied one at a time to a copy of the tree, each against the test that must catch it |
 
-Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make synth` synthesizes and times the whole block, `make synth-hier` does the same with the unit boundaries kept, `make gatesim` and `make gate-x` check the synthesized netlist (`doc/synthesis.rst`, Gate-level checks), and `make pnr` places and routes the units listed in `syn/pnr_units.txt`.
+Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make synth` synthesizes and times the whole block, `make synth-hier` does the same with the unit boundaries kept, `make gatesim` and `make gate-x` check the synthesized netlist (Synthesis, section Gate-level checks), and `make pnr` places and routes the units listed in `syn/pnr_units.txt`.
 
 The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyPI. It has no BF16 arithmetic, so BF16 sums are FP32 sums rounded once to BF16 by the generator, which is exact for addition. The committed vectors are checked without softfloatpy. Regenerating them needs it.
 
