@@ -125,6 +125,6 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 - The clock target is missed. In the hierarchical run of the whole block (`make synth-hier`) the worst setup slack at WC is -112.2 ps, and all 1,383 failing endpoints are chain registers of the tracker (`chain_head_o`, `members_q`, `next_q`, `tail_q`, `fp_q`, `chain_valid_o`). Every failing path starts at the registered `advance` of the victim stage, which selects one of the two set snapshots ahead of the victim choice, the link in A2, the merge decision and the chain write (48 cells). Choosing in both snapshots and selecting the result last would shorten it. The flat run (`make synth`), which is the measure, takes about three hours here and was not finished on this RTL. On the RTL just before the victim snapshot it gave -20.3 ps (-762.8 ps in the hierarchical run of that RTL), with every register-to-register path passing and 22 failing endpoints, all bits of the `ERRLOG_OVERFLOW` counter on a path from `psel_i` (30 % input delay) through the error log clear into the saturating add. That path did not change since. These are the best figures after two rounds of pipelining (-644.6 ps flat before them).
 - A way released by a recall drain in the cycle its set is registered for victim choice is offered one cycle late, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (design review row 19). A way freed by its last pass or by a completed fill is offered at once.
 - `make formal` proves the barrier, recall, watch-table and tracker order properties, and four of the six fill engine runs. The tracker order proof runs the full-size unit with pushes to two fixed slots and five entries only, because no proof with free traffic finished. The fill engine runs `fill_wait` and `fill_table` are undecided within their 420 s limit and are listed in `dv/formal/known_failures.txt`, so the fill engine property (one ReadUnique per miss, none for a line that is held, being filled or in the pending-write-back table) rests on their unproved helpers. The fill runs have not been tried on a planted fault.
-- Layout (`make pnr`) has finished on `zam_fp_alu` and `zam_int_alu` only, and `zam_int_alu` misses setup at WC by 57.3 ps in its unit run (port to port, see above), so `make pnr` fails. The barrier engine run was started and had not finished routing. The other listed units have not been run, and `zam_line_buffer` (79,928 cells) and `zam_fill_engine` (172,987 cells) are past the 40,000 cells of a unit run and have no reduced build yet.
+- Layout (`make pnr`) has finished on `zam_fp_alu` and `zam_int_alu` only, and `zam_int_alu` misses setup at WC by 57.3 ps in its unit run (port to port, see above), so `make pnr` fails. A restructured integer ALU (addend masked by byte offset only, one plain 64-bit add) gave 106.8 ps at synthesis against 26.9 ps, but was not laid out, so the RTL is unchanged. The barrier engine run was started and stopped in detailed routing with 1,406 violations left at 80 % of the first pass, so it has no figures. The other listed units have not been run, and `zam_line_buffer` (79,928 cells) and `zam_fill_engine` (172,987 cells) are past the 40,000 cells of a unit run and have no reduced build yet.
 - `make gatesim` (one top-level test, `directed_int`, replayed into the netlist in Icarus and checked against the reference model) and `make gate-x` (reset from X in Icarus, every control output known) pass on the flat netlist of the RTL before the victim snapshot, the registered performance events and the watch table drain priority. They have not run on the netlist of the current RTL. On the hierarchical netlist of that earlier RTL `make gatesim` stops in cycle 69 with `irq_o` unknown, traced to X read data of bank 0 and not further. Only the short `directed_int` runs, because the netlist simulates at about four cycles a second.
 - CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 66 minutes on two dedicated cores (112 before the mutant and test runners were changed). The rest is mostly Verilator builds in the unit scripts that mutant rows repeat (Verification, section CI run time).
