@@ -30,6 +30,7 @@ cd "$root"
 # models have no initial state, so every flop starts at X.
 {
   echo "+timescale+1ns/1ps"
+  echo "+incdir+dv/gate"
   echo rtl/zam_pkg.sv
   sed -e 's/#.*//' dv/models/models.f | grep .
   echo dv/gate/zam_gate_x_tb.sv
