@@ -127,4 +127,4 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 - `make formal` proves the barrier, recall, watch-table and tracker order properties, and four of the six fill engine runs. The tracker order proof runs the full-size unit with pushes to two fixed slots and five entries only, because no proof with free traffic finished. The fill engine runs `fill_wait` and `fill_table` are undecided within their 420 s limit and are listed in `dv/formal/known_failures.txt`, so the fill engine property (one ReadUnique per miss, none for a line that is held, being filled or in the pending-write-back table) rests on their unproved helpers. The fill runs have not been tried on a planted fault.
 - Layout (`make pnr`) has finished on `zam_fp_alu` and `zam_int_alu` only, and `zam_int_alu` misses setup at WC by 57.3 ps in its unit run (port to port, see above), so `make pnr` fails. A restructured integer ALU (addend masked by byte offset only, one plain 64-bit add) gave 106.8 ps at synthesis against 26.9 ps, but was not laid out, so the RTL is unchanged. The barrier engine run was started and stopped in detailed routing with 1,406 violations left at 80 % of the first pass, so it has no figures. The other listed units have not been run, and `zam_line_buffer` (79,928 cells) and `zam_fill_engine` (172,987 cells) are past the 40,000 cells of a unit run and have no reduced build yet.
 - `make gatesim` (one top-level test, `directed_int`, replayed into the netlist in Icarus and checked against the reference model) and `make gate-x` (reset from X in Icarus, every control output known) pass on the flat netlist of the RTL before the victim snapshot, the registered performance events and the watch table drain priority. They have not run on the netlist of the current RTL. On the hierarchical netlist of that earlier RTL `make gatesim` stops in cycle 69 with `irq_o` unknown, traced to X read data of bank 0 and not further. Only the short `directed_int` runs, because the netlist simulates at about four cycles a second.
-- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 66 minutes on two dedicated cores (112 before the mutant and test runners were changed). The rest is mostly Verilator builds in the unit scripts that mutant rows repeat (Verification, section CI run time).
+- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 66 minutes on two dedicated cores (112 before the mutant and test runners were changed). A clean `.ci/run` of this tree took 31 minutes on eight cores shared with other work. The rest is mostly Verilator builds in the unit scripts that mutant rows repeat (Verification, section CI run time).
