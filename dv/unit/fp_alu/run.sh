@@ -34,7 +34,7 @@ passed=0
 failed=0
 
 # Vector files against softfloatpy and the exact reference
-if python3 "$root/dv/tests/cases/fp_gen_vectors.py" --check >"$build/vectors.log" 2>&1; then
+if "${ZAM_PYTHON:-python3}" "$root/dv/tests/cases/fp_gen_vectors.py" --check >"$build/vectors.log" 2>&1; then
   passed=$((passed + 1))
   echo "vector files: regenerated, cross-checked and unchanged"
 else
