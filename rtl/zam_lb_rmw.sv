@@ -383,8 +383,18 @@ module zam_lb_rmw
       .result_o   (fp_result)
   );
 
+  // The forward register is cleared at reset and loaded only by a pass. Its
+  // value reaches the ALU logic even when the forward is not selected, and an
+  // unknown value there shows as X on the netlist in gate-level simulation.
   always_ff @(posedge clk_i) begin
-    new_q[ZAM_STAGE_EXEC+1] <= exec_new;
+    if (!rst_ni) begin
+      new_q[ZAM_STAGE_EXEC+1] <= '0;
+    end else if (valid_q[ZAM_STAGE_EXEC]) begin
+      new_q[ZAM_STAGE_EXEC+1] <= exec_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     old_q[ZAM_STAGE_EXEC+1] <= exec_old;
     stores_q[ZAM_STAGE_EXEC+1] <= exec_stores;
     equal_q[ZAM_STAGE_EXEC+1] <= exec_equal;
