@@ -157,8 +157,8 @@ Line, victim and recall tests
      - 12 acquisitions
      - U4, C5
    * - ``recall_livelock``
-     - 64 requesters on one word, the line recalled after each of 32 reacquires
-     - every recall answered written back, at least one op per acquisition (model), every op completes
+     - 64 requesters add to one word, the line recalled in the cycle after each of 32 reacquires and written by another agent after each recall response
+     - every recall answered written back, every op completes, each response traced by its return value to the acquisition whose fill it started from, at least one response in every acquisition ended by a recall (32 acquisitions, fewest responses in one 4)
      - U4, C5
    * - ``recall_response_stalled``
      - recall response held on ``rcs_ready`` while ops keep coming

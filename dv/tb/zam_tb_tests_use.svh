@@ -48,16 +48,56 @@ endtask
 // RECALL LIVELOCK
 // 64 requesters add to one word while the home node recalls the line in the
 // cycle after every last fill beat. The queue is kept topped up until the
-// 32nd recall, so every acquisition starts with ops waiting.
+// 32nd recall, so every acquisition starts with ops waiting, and another
+// agent writes the line after every recall response.
+typedef struct {
+  longint    fill_cycle;
+  bit [63:0] fill_word;
+  int        writebacks;    // write-backs of the line before this fill
+  longint    recall_cycle;  // acceptance of the recall that ends it, or -1
+  bit        written;
+  bit [63:0] written_word;
+  int        responses;
+  bit [63:0] reached;       // word after its last traced add
+} zam_tb_acquisition_t;
+
+// Called once per cycle. An acquisition opens when the last fill beat is
+// accepted and closes when the next recall of the line is accepted.
+function void track_acquisitions(bit [41:0] line, int word, ref zam_tb_acquisition_t list[$]);
+  int last = list.size() - 1;
+  if (last >= 0 && list[last].recall_cycle < 0 && env.recall.open.exists(line))
+    list[last].recall_cycle = env.recall.open[line].accepted;
+  if (last >= 0 && !list[last].written && env.llc.writebacks(line) > list[last].writebacks) begin
+    list[last].written = 1'b1;
+    list[last].written_word = env.llc.mem[line][64*word+:64];
+  end
+  if (env.llc.held.exists(line) && (last < 0 || list[last].written)) begin
+    zam_tb_acquisition_t a;
+    a.fill_cycle = env.cycle - 1;
+    a.fill_word = env.llc.mem[line][64*word+:64];
+    a.writebacks = env.llc.writebacks(line);
+    a.recall_cycle = -1;
+    a.written = 1'b0;
+    a.responses = 0;
+    list.push_back(a);
+  end
+endfunction
+
 task test_recall_livelock();
   bit [41:0] line = line_in(5, 2400);
   bit [47:0] addr = addr_of(line, 40);
   int ops = 0;
   longint fills_before;
   longint first;
+  zam_tb_acquisition_t acquisitions[$];
+  int by_value[bit [63:0]];
+  int traced = 0;
+  int completed = 0;
+  int fewest = -1;
   env.llc.clear_stats();
   env.recall.clear_stats();
   env.recall.on_fill[line] = 32;
+  env.recall.external_pct = 100;
   fills_before = env.llc.fills_given;
   first = env.cycle;
   for (int i = 0; env.recall.accepted < 32; i++) begin
@@ -67,16 +107,79 @@ task test_recall_livelock();
         ops++;
       end
     step();
+    track_acquisitions(line, 5, acquisitions);
     if (i > 200000) fail("32 recalls not reached");
   end
-  wait_home_idle();
+  while (env.home.busy()) begin
+    step();
+    track_acquisitions(line, 5, acquisitions);
+  end
   settle();
   expect_recall_answers(32, 0, "recalls of the hot line");
   expect_true(env.llc.fills_given - fills_before >= 33, $sformatf(
               "%0d fills for 32 recalls and a final acquisition", env.llc.fills_given - fills_before
               ));
+
+  // RESPONSES PER ACQUISITION
+  // The recall is accepted before any response of its acquisition leaves, so
+  // a response is tied to an acquisition by the value it returns and not by
+  // when it arrives. Each acquisition starts from the word its fill carried
+  // and follows the adds in acceptance order. The external write between
+  // acquisitions keeps their values apart.
+  foreach (env.home.done[i]) begin
+    bit [63:0] old = env.home.done[i].data[63:0];
+    if (env.home.done[i].op.addr != addr) continue;
+    expect_true(env.home.done[i].status == ZAM_ST_OK && !by_value.exists(old), $sformatf(
+                "response to txn 0x%03x cannot be traced: status %0d, value 0x%016x",
+                env.home.done[i].txn,
+                env.home.done[i].status,
+                old
+                ));
+    by_value[old] = i;
+  end
+  foreach (acquisitions[k]) begin
+    bit [63:0] value = acquisitions[k].fill_word;
+    forever begin
+      int i;
+      if (!by_value.exists(value)) break;
+      i = by_value[value];
+      by_value.delete(value);
+      acquisitions[k].responses++;
+      value += env.home.done[i].op.data[63:0];
+    end
+    acquisitions[k].reached = value;
+    traced += acquisitions[k].responses;
+    if (acquisitions[k].recall_cycle < 0) continue;
+    completed++;
+    if (fewest < 0 || acquisitions[k].responses < fewest) fewest = acquisitions[k].responses;
+  end
+  $display("%s: %0d acquisitions, fewest responses in one %0d", test_name, completed, fewest);
+
+  expect_true(completed == 32, $sformatf(
+              "%0d acquisitions ended by a recall, expected 32", completed));
+  foreach (acquisitions[k]) begin
+    if (acquisitions[k].recall_cycle < 0) continue;
+    expect_true(acquisitions[k].responses > 0, $sformatf(
+                "acquisition %0d (fill in cycle %0d, recall accepted in cycle %0d) has no response",
+                k,
+                acquisitions[k].fill_cycle,
+                acquisitions[k].recall_cycle
+                ));
+    expect_true(acquisitions[k].written && acquisitions[k].written_word == acquisitions[k].reached,
+                $sformatf(
+                "acquisition %0d: its %0d responses lead to 0x%016x, the write-back holds 0x%016x",
+                k,
+                acquisitions[k].responses,
+                acquisitions[k].reached,
+                acquisitions[k].written_word
+                ));
+  end
+  expect_true(traced == ops, $sformatf("%0d of %0d responses traced to an acquisition", traced, ops
+              ));
   finish(1'b1, $sformatf(
-         "32 recalls, %0d ops, %0d fills in %0d cycles",
+         "%0d acquisitions, fewest responses in one %0d, %0d ops, %0d fills in %0d cycles",
+         completed,
+         fewest,
          ops,
          env.llc.fills_given - fills_before,
          env.cycle - first
