@@ -104,7 +104,6 @@ module zam_csr
   logic      [   ERR_SOURCES-1:0] uncorrectable;
   logic                           log_take;
   zam_err_t                       log_candidate;
-  logic      [     ERR_INC_W-1:0] overflow_inc;
   logic                           log_clear;
 
   // PERFORMANCE EVENTS
@@ -315,14 +314,27 @@ module zam_csr
   end
 
   assign log_take = (|uncorrectable) && (log_clear || !log_valid_q);
-  assign overflow_inc = kind_count[ZAM_ERR_ECC_DOUBLE] + kind_count[ZAM_ERR_POISON]
-      - ERR_INC_W'(log_take);
 
   function automatic logic [31:0] saturate(input logic [31:0] count, input logic [31:0] inc);
     logic [32:0] sum;
     sum = {1'b0, count} + {1'b0, inc};
     return sum[32] ? '1 : sum[31:0];
   endfunction
+
+  // OVERFLOW SUMS
+  // The sums with and without a log clear are formed side by side, and the
+  // clear selects one last. This keeps the APB decode out of the saturating add.
+  logic [ERR_INC_W-1:0] uncorrectable_count;
+  logic [ERR_INC_W-1:0] cleared_inc;
+  logic [ERR_INC_W-1:0] held_inc;
+  logic [31:0] overflow_cleared;
+  logic [31:0] overflow_held;
+
+  assign uncorrectable_count = kind_count[ZAM_ERR_ECC_DOUBLE] + kind_count[ZAM_ERR_POISON];
+  assign cleared_inc = uncorrectable_count - ERR_INC_W'(|uncorrectable);
+  assign held_inc = uncorrectable_count - ERR_INC_W'((|uncorrectable) && !log_valid_q);
+  assign overflow_cleared = 32'(cleared_inc);
+  assign overflow_held = saturate(overflow_q, 32'(held_inc));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -346,7 +358,7 @@ module zam_csr
         log_valid_q <= 1'b0;
       end
 
-      overflow_q    <= saturate(log_clear ? '0 : overflow_q, 32'(overflow_inc));
+      overflow_q    <= log_clear ? overflow_cleared : overflow_held;
       ecc_single_q  <= saturate(ecc_single_q, 32'(kind_count[ZAM_ERR_ECC_SINGLE]));
       illegal_q     <= saturate(illegal_q, 32'(kind_count[ZAM_ERR_ILLEGAL]));
       barrier_err_q <= saturate(barrier_err_q, 32'(kind_count[ZAM_ERR_BARRIER]));
