@@ -90,7 +90,7 @@ It runs these targets in order:
 
 Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make synth` synthesizes and times the whole block, `make synth-hier` does the same with the unit boundaries kept, `make gatesim` and `make gate-x` check the synthesized netlist (Synthesis, section Gate-level checks), `make formal-planted` runs the fill engine proofs on copies of the RTL with planted faults and expects each to fail, and `make pnr` places and routes the units listed in `syn/pnr_units.txt` (`PNR_JOBS` of them at once).
 
-The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyPI. It has no BF16 arithmetic, so BF16 sums are FP32 sums rounded once to BF16 by the generator, which is exact for addition. The committed vectors are checked without softfloatpy. Regenerating them needs it.
+The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyPI. It has no BF16 arithmetic, so BF16 sums are FP32 sums rounded once to BF16 by the generator, which is exact for addition. The FP ALU unit test regenerates the vectors with softfloatpy and fails when they differ from the committed ones, so `make test` needs it. `.ci/run` installs it into a virtual environment in `build/venv` (Debian's system Python refuses pip installs) and passes that interpreter to the test as `ZAM_PYTHON`. Outside CI, point `ZAM_PYTHON` at any Python that has softfloatpy.
 
 ## Measured results
 
