@@ -90,6 +90,7 @@ module zam_fill_engine
   // VICTIM CHOICE
   logic                                                                  commit;
   logic                                                                  victim_alloc;
+  logic           [     ZAM_BEATS-1:0]                                   victim_poison;
 
   // WRITE-BACK TABLE
   logic                                                                  table_room;
@@ -196,11 +197,13 @@ module zam_fill_engine
       .slot_o            (victim.slot),
       .victim_valid_o    (victim.victim_valid),
       .victim_line_addr_o(victim.victim_line_addr),
+      .victim_poison_o   (victim_poison),
       .commit_o          (commit),
       .slot_busy_i       (victim.slot_busy),
       .slot_watched_i    (slot_watched_i),
       .state_i           (dir.state),
       .tag_i             (dir.tag),
+      .poison_i          (dir.poison),
       .plru_i            (dir.plru),
       .table_room_i      (table_room),
       .recall_valid_i    (recall_block_valid_i),
@@ -214,7 +217,7 @@ module zam_fill_engine
       .victim_valid_i    (victim_alloc),
       .victim_line_addr_i(victim.victim_line_addr),
       .victim_slot_i     (victim.slot),
-      .victim_poison_i   (dir.poison[victim.slot]),
+      .victim_poison_i   (victim_poison),
       .room_o            (table_room),
       .victim_tag_o      (victim_tag),
       .commit_valid_i    (commit),

@@ -19,19 +19,21 @@ module zam_fill_victim
     input zam_slot_t                 ready_slot_i,
 
     // REQUEST FROM THE APPEND STAGE
-    input  logic           req_valid_i,
-    input  zam_line_addr_t req_line_addr_i,
-    output logic           grant_o,
-    output zam_slot_t      slot_o,
-    output logic           victim_valid_o,
-    output zam_line_addr_t victim_line_addr_o,
-    output logic           commit_o,
+    input  logic                           req_valid_i,
+    input  zam_line_addr_t                 req_line_addr_i,
+    output logic                           grant_o,
+    output zam_slot_t                      slot_o,
+    output logic                           victim_valid_o,
+    output zam_line_addr_t                 victim_line_addr_o,
+    output logic           [ZAM_BEATS-1:0] victim_poison_o,
+    output logic                           commit_o,
 
     // SLOT STATE
     input logic            [  ZAM_SLOTS-1:0]                 slot_busy_i,
     input logic            [  ZAM_SLOTS-1:0]                 slot_watched_i,
     input zam_slot_state_e [  ZAM_SLOTS-1:0]                 state_i,
     input zam_tag_t        [  ZAM_SLOTS-1:0]                 tag_i,
+    input logic            [  ZAM_SLOTS-1:0][ ZAM_BEATS-1:0] poison_i,
     input logic            [   ZAM_SETS-1:0][ZAM_PLRU_W-1:0] plru_i,
     input logic                                              table_room_i,
     input logic            [ZAM_RECALLS-1:0]                 recall_valid_i,
@@ -43,13 +45,45 @@ module zam_fill_victim
   localparam int unsigned CANDIDATES = 2;
 
   typedef struct packed {
-    logic [ZAM_SET_W-1:0]    set;
-    logic [ZAM_WAYS-1:0]     invalid;
-    logic [ZAM_WAYS-1:0]     blocked;  // busy, appended or recalled
-    logic [ZAM_WAYS-1:0]     watched;
-    zam_tag_t [ZAM_WAYS-1:0] tag;
-    logic [ZAM_PLRU_W-1:0]   plru;
+    logic [ZAM_SET_W-1:0]               set;
+    logic [ZAM_WAYS-1:0]                invalid;
+    logic [ZAM_WAYS-1:0]                blocked;  // busy, appended or recalled
+    logic [ZAM_WAYS-1:0]                watched;
+    zam_tag_t [ZAM_WAYS-1:0]            tag;
+    logic [ZAM_WAYS-1:0][ZAM_BEATS-1:0] poison;
+    logic [ZAM_PLRU_W-1:0]              plru;
   } snapshot_t;
+
+  typedef struct packed {
+    zam_slot_t            slot;
+    logic                 victim_valid;
+    zam_line_addr_t       victim_line_addr;
+    logic [ZAM_BEATS-1:0] victim_poison;
+  } choice_t;
+
+  // Node 0 is the root, nodes 1 and 2 split the lower and upper four ways,
+  // nodes 3 to 6 the pairs. A set bit points the victim at the upper half.
+  // The walk follows the bits and turns away from a half without candidates.
+  // With no candidate at all there is no grant, so that case is left open.
+  function automatic logic [ZAM_WAY_W-1:0] plru_walk(input logic [ZAM_PLRU_W-1:0] tree,
+                                                     input logic [ZAM_WAYS-1:0] offered);
+    logic [ZAM_WAY_W-1:0] pick;
+    logic [3:0] quad;
+    logic [1:0] pair;
+    logic upper;
+
+    upper = tree[0] ? (|offered[7:4]) : ~|offered[3:0];
+    pick[2] = upper;
+    quad = upper ? offered[7:4] : offered[3:0];
+
+    upper = tree[1+pick[2]] ? (|quad[3:2]) : ~|quad[1:0];
+    pick[1] = upper;
+    pair = upper ? quad[3:2] : quad[1:0];
+
+    upper = tree[3+{pick[2], pick[1]}] ? pair[1] : ~pair[0];
+    pick[0] = upper;
+    return pick;
+  endfunction
 
   // SNAPSHOTS
   logic      [CANDIDATES-1:0]                snap_valid_q;
@@ -62,17 +96,20 @@ module zam_fill_victim
   logic                                      commit_q;
   zam_slot_t                                 commit_slot_q;
 
-  // CHOICE
-  snapshot_t                                 chosen;
-  logic                                      chosen_valid;
-  logic                                      snapshot_match;
-  logic      [  ZAM_WAYS-1:0]                way_granted;
-  logic      [  ZAM_WAYS-1:0]                free_invalid;
-  logic      [  ZAM_WAYS-1:0]                free_unwatched;
-  logic      [  ZAM_WAYS-1:0]                free_any;
-  logic      [  ZAM_WAYS-1:0]                candidates;
-  logic      [ ZAM_WAY_W-1:0]                way;
-  logic                                      way_found;
+  // CHOICE PER SNAPSHOT
+  logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] way_granted;
+  logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_invalid;
+  logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_unwatched;
+  logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_any;
+  logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] candidates;
+  logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way;
+  logic      [CANDIDATES-1:0]                snapshot_match;
+  logic      [CANDIDATES-1:0]                way_found;
+  choice_t   [CANDIDATES-1:0]                choice;
+  logic      [CANDIDATES-1:0]                choice_grant;
+
+  // SELECTED CHOICE
+  choice_t                                   chosen;
 
   // SNAPSHOT CYCLE
   // Both sets that the next request can be in are registered. The events of
@@ -113,6 +150,10 @@ module zam_fill_victim
             || ((state != ZAM_SLOT_INVALID) && recalled);
         snap_d[candidate].watched[index] = slot_watched_i[slot];
         snap_d[candidate].tag[index] = tag_i[slot];
+        // Poison is taken here and not at the grant. A way's poison changes
+        // only while it is busy or filling, so for every way that the choice
+        // can offer these bits are final.
+        snap_d[candidate].poison[index] = poison_i[slot];
       end
     end
   end
@@ -135,65 +176,64 @@ module zam_fill_victim
   end
 
   // CHOICE CYCLE
-  // The op in A2 came from A1 when A2 advanced, and was held otherwise.
-  assign chosen = advance_q ? snap_q[NEXT] : snap_q[HOLD];
-  assign chosen_valid = advance_q ? snap_valid_q[NEXT] : snap_valid_q[HOLD];
+  // Both snapshots run the whole choice, and the registered advance picks
+  // the finished result of the op now in A2 at the end.
+  for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_candidate
+    logic [ZAM_SET_W-1:0] set;
 
-  // A request without a snapshot of its own set is held for a cycle instead
-  // of reading the ways live. The tracker names every set a cycle ahead, so
-  // this is a guard against a wrong set and does not fire in operation.
-  assign snapshot_match = chosen_valid && (chosen.set == zam_set_of(req_line_addr_i));
+    assign set = snap_q[candidate].set;
 
-  // The way granted in the snapshot cycle is not yet in the snapshot.
-  for (genvar index = 0; index < ZAM_WAYS; index++) begin : g_granted
-    assign way_granted[index] = commit_q && (commit_slot_q == {chosen.set, ZAM_WAY_W'(index)});
-  end
-
-  // PREFERENCE CLASSES
-  assign free_any = ~(chosen.blocked | way_granted);
-  assign free_invalid = free_any & chosen.invalid;
-  assign free_unwatched = free_any & ~chosen.invalid & ~chosen.watched;
-
-  always_comb begin
-    if (|free_invalid) begin
-      candidates = free_invalid;
-    end else if (|free_unwatched) begin
-      candidates = free_unwatched;
-    end else begin
-      candidates = free_any;
+    // The way granted in the snapshot cycle is not yet in the snapshot.
+    for (genvar index = 0; index < ZAM_WAYS; index++) begin : g_granted
+      assign way_granted[candidate][index] = commit_q
+          && (commit_slot_q == {set, ZAM_WAY_W'(index)});
     end
+
+    // PREFERENCE CLASSES
+    assign free_any[candidate] = ~(snap_q[candidate].blocked | way_granted[candidate]);
+    assign free_invalid[candidate] = free_any[candidate] & snap_q[candidate].invalid;
+    assign free_unwatched[candidate] = free_any[candidate] & ~snap_q[candidate].invalid
+        & ~snap_q[candidate].watched;
+
+    always_comb begin
+      if (|free_invalid[candidate]) begin
+        candidates[candidate] = free_invalid[candidate];
+      end else if (|free_unwatched[candidate]) begin
+        candidates[candidate] = free_unwatched[candidate];
+      end else begin
+        candidates[candidate] = free_any[candidate];
+      end
+    end
+
+    // MASKED PLRU WALK
+    assign way[candidate] = plru_walk(snap_q[candidate].plru, candidates[candidate]);
+
+    // RESULT
+    // A request without a snapshot of its own set is held for a cycle
+    // instead of reading the ways live. The tracker names every set a cycle
+    // ahead, so this is a guard against a wrong set and does not fire in
+    // operation. A table entry is needed only when the way holds a line.
+    assign snapshot_match[candidate] = snap_valid_q[candidate] && (set == zam_set_of(
+        req_line_addr_i
+    ));
+    assign way_found[candidate] = |candidates[candidate];
+    assign choice[candidate].slot = {set, way[candidate]};
+    assign choice[candidate].victim_valid = ~snap_q[candidate].invalid[way[candidate]];
+    assign choice[candidate].victim_line_addr = {snap_q[candidate].tag[way[candidate]], set};
+    assign choice[candidate].victim_poison = snap_q[candidate].poison[way[candidate]];
+    assign choice_grant[candidate] = snapshot_match[candidate] && way_found[candidate]
+        && (!choice[candidate].victim_valid || table_room_i);
   end
-
-  // MASKED PLRU WALK
-  // Node 0 is the root, nodes 1 and 2 split the lower and upper four ways,
-  // nodes 3 to 6 the pairs. A set bit points the victim at the upper half.
-  // The walk follows the bits and turns away from a half without candidates.
-  // With no candidate at all there is no grant, so that case is left open.
-  always_comb begin
-    logic [3:0] quad;
-    logic [1:0] pair;
-    logic       upper;
-
-    upper  = chosen.plru[0] ? (|candidates[7:4]) : ~|candidates[3:0];
-    way[2] = upper;
-    quad   = upper ? candidates[7:4] : candidates[3:0];
-
-    upper  = chosen.plru[1+way[2]] ? (|quad[3:2]) : ~|quad[1:0];
-    way[1] = upper;
-    pair   = upper ? quad[3:2] : quad[1:0];
-
-    upper  = chosen.plru[3+{way[2], way[1]}] ? pair[1] : ~pair[0];
-    way[0] = upper;
-  end
-
-  assign way_found = |candidates;
 
   // GRANT
-  // A table entry is needed only when the chosen way holds a line.
-  assign slot_o = {chosen.set, way};
-  assign victim_valid_o = ~chosen.invalid[way];
-  assign victim_line_addr_o = {chosen.tag[way], chosen.set};
-  assign grant_o = rst_ni & snapshot_match & way_found & (~victim_valid_o | table_room_i);
+  // The op in A2 came from A1 when A2 advanced, and was held otherwise.
+  assign chosen = advance_q ? choice[NEXT] : choice[HOLD];
+
+  assign slot_o = chosen.slot;
+  assign victim_valid_o = chosen.victim_valid;
+  assign victim_line_addr_o = chosen.victim_line_addr;
+  assign victim_poison_o = chosen.victim_poison;
+  assign grant_o = rst_ni & (advance_q ? choice_grant[NEXT] : choice_grant[HOLD]);
   assign commit_o = req_valid_i & grant_o;
 
 endmodule

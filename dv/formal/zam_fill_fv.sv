@@ -71,6 +71,7 @@ module zam_fill_fv
   zam_slot_t                                           victim_slot;
   logic                                                victim_valid;
   zam_line_addr_t                                      victim_line_addr;
+  logic            [     ZAM_BEATS-1:0]                victim_poison;
   logic                                                commit;
   logic                                                victim_alloc;
 
@@ -142,11 +143,13 @@ module zam_fill_fv
       .slot_o            (victim_slot),
       .victim_valid_o    (victim_valid),
       .victim_line_addr_o(victim_line_addr),
+      .victim_poison_o   (victim_poison),
       .commit_o          (commit),
       .slot_busy_i       (slot_busy),
       .slot_watched_i    (slot_watched),
       .state_i           (state),
       .tag_i             (tag),
+      .poison_i          (poison),
       .plru_i            (plru),
       .table_room_i      (table_room),
       .recall_valid_i    (recall_block_valid),
@@ -159,7 +162,7 @@ module zam_fill_fv
       .victim_valid_i    (victim_alloc),
       .victim_line_addr_i(victim_line_addr),
       .victim_slot_i     (victim_slot),
-      .victim_poison_i   (poison[victim_slot]),
+      .victim_poison_i   (victim_poison),
       .room_o            (table_room),
       .victim_tag_o      (victim_tag),
       .commit_valid_i    (commit),
@@ -769,7 +772,8 @@ module zam_fill_fv
       // them assumed.
       if (CHECK_ALL || STEP < 6) begin
         `ZAM_FV_CHECK(0, c_pick, !u_mshr.pick || u_mshr.eligible[u_mshr.pick_slot])
-        `ZAM_FV_CHECK(0, c_grant, !grant || u_victim.free_any[u_victim.way])
+        `ZAM_FV_CHECK(0, c_grant, !grant
+            || u_victim.free_any[u_victim.advance_q][u_victim.way[u_victim.advance_q]])
         `ZAM_FV_CHECK(0, c_victim_entry, !victim_alloc || !entry_valid[victim_tag])
         `ZAM_FV_CHECK(0, c_recall_entry, !recall_accept || !entry_valid[recall_tag])
         `ZAM_FV_CHECK(0, c_commit_index, !commit_blocked || u_table.commit_match[u_table.commit_index])
