@@ -9,23 +9,25 @@ module zam_fill_engine_chk
     input logic rst_ni,
 
     // VICTIM CHOICE
-    input logic                               look_hold_valid,
-    input logic            [   ZAM_SET_W-1:0] look_hold_set,
-    input logic                               look_next_valid,
-    input logic            [   ZAM_SET_W-1:0] look_next_set,
-    input logic                               advance,
-    input logic                               req_valid,
-    input zam_line_addr_t                     req_line_addr,
-    input logic                               grant,
-    input zam_slot_t                          slot,
-    input logic                               victim_valid,
-    input zam_line_addr_t                     victim_line_addr,
-    input logic            [   ZAM_SLOTS-1:0] slot_busy,
-    input zam_slot_state_e [   ZAM_SLOTS-1:0] state,
-    input zam_tag_t        [   ZAM_SLOTS-1:0] tag,
-    input logic                               commit,
-    input logic                               victim_alloc,
-    input logic            [ZAM_WB_TAG_W-1:0] victim_tag,
+    input logic                                              look_hold_valid,
+    input logic            [   ZAM_SET_W-1:0]                look_hold_set,
+    input logic                                              look_next_valid,
+    input logic            [   ZAM_SET_W-1:0]                look_next_set,
+    input logic                                              advance,
+    input logic                                              req_valid,
+    input zam_line_addr_t                                    req_line_addr,
+    input logic                                              grant,
+    input zam_slot_t                                         slot,
+    input logic                                              victim_valid,
+    input zam_line_addr_t                                    victim_line_addr,
+    input logic            [   ZAM_BEATS-1:0]                victim_poison,
+    input logic            [   ZAM_SLOTS-1:0]                slot_busy,
+    input zam_slot_state_e [   ZAM_SLOTS-1:0]                state,
+    input zam_tag_t        [   ZAM_SLOTS-1:0]                tag,
+    input logic            [   ZAM_SLOTS-1:0][ZAM_BEATS-1:0] poison,
+    input logic                                              commit,
+    input logic                                              victim_alloc,
+    input logic            [ZAM_WB_TAG_W-1:0]                victim_tag,
 
     // TABLE
     input logic           [ZAM_WB_ENTRIES-1:0] table_valid,
@@ -243,6 +245,12 @@ module zam_fill_engine_chk
       grant && victim_valid |-> victim_line_addr == {tag[slot], zam_set_of(
       req_line_addr
   )});
+
+  // The victim's poison comes from the snapshot and must equal the poison
+  // that the directory holds for the way in the grant cycle.
+  a_victim_poison :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant && victim_valid |-> victim_poison == poison[slot]);
 
   a_victim_table_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) victim_alloc |-> $countones(
@@ -676,9 +684,11 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .slot                 (victim.slot),
     .victim_valid         (victim.victim_valid),
     .victim_line_addr     (victim.victim_line_addr),
+    .victim_poison        (victim_poison),
     .slot_busy            (victim.slot_busy),
     .state                (dir.state),
     .tag                  (dir.tag),
+    .poison               (dir.poison),
     .commit               (commit),
     .victim_alloc         (victim_alloc),
     .victim_tag           (victim_tag),
