@@ -97,6 +97,7 @@ module zam_fill_victim
   zam_slot_t                                 commit_slot_q;
 
   // CHOICE PER SNAPSHOT
+  logic      [ ZAM_SET_W-1:0]                req_set;
   logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] way_granted;
   logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_invalid;
   logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_unwatched;
@@ -178,15 +179,13 @@ module zam_fill_victim
   // CHOICE CYCLE
   // Both snapshots run the whole choice, and the registered advance picks
   // the finished result of the op now in A2 at the end.
+  assign req_set = zam_set_of(req_line_addr_i);
+
   for (genvar candidate = 0; candidate < CANDIDATES; candidate++) begin : g_candidate
-    logic [ZAM_SET_W-1:0] set;
-
-    assign set = snap_q[candidate].set;
-
     // The way granted in the snapshot cycle is not yet in the snapshot.
     for (genvar index = 0; index < ZAM_WAYS; index++) begin : g_granted
       assign way_granted[candidate][index] = commit_q
-          && (commit_slot_q == {set, ZAM_WAY_W'(index)});
+          && (commit_slot_q == {snap_q[candidate].set, ZAM_WAY_W'(index)});
     end
 
     // PREFERENCE CLASSES
@@ -213,13 +212,14 @@ module zam_fill_victim
     // instead of reading the ways live. The tracker names every set a cycle
     // ahead, so this is a guard against a wrong set and does not fire in
     // operation. A table entry is needed only when the way holds a line.
-    assign snapshot_match[candidate] = snap_valid_q[candidate] && (set == zam_set_of(
-        req_line_addr_i
-    ));
+    assign snapshot_match[candidate] = snap_valid_q[candidate]
+        && (snap_q[candidate].set == req_set);
     assign way_found[candidate] = |candidates[candidate];
-    assign choice[candidate].slot = {set, way[candidate]};
+    assign choice[candidate].slot = {snap_q[candidate].set, way[candidate]};
     assign choice[candidate].victim_valid = ~snap_q[candidate].invalid[way[candidate]];
-    assign choice[candidate].victim_line_addr = {snap_q[candidate].tag[way[candidate]], set};
+    assign choice[candidate].victim_line_addr = {
+      snap_q[candidate].tag[way[candidate]], snap_q[candidate].set
+    };
     assign choice[candidate].victim_poison = snap_q[candidate].poison[way[candidate]];
     assign choice_grant[candidate] = snapshot_match[candidate] && way_found[candidate]
         && (!choice[candidate].victim_valid || table_room_i);
