@@ -38,7 +38,6 @@ module zam_tracker_chk
     input logic                              issue_valid_i,
     input zam_slot_t                         issue_slot_i,
     input zam_entry_t                        issue_group_i,
-    input logic                              issue_fp_i,
     input logic            [  ZAM_SLOTS-1:0] chain_nonempty_i,
     input zam_entry_t      [  ZAM_SLOTS-1:0] chain_head_i,
     input logic            [  ZAM_SLOTS-1:0] ready_flop_i,
@@ -52,6 +51,11 @@ module zam_tracker_chk
     input zam_pass_t                         pass_i,
     input logic                              retire_valid_i,
     input zam_slot_t                         retire_slot_i,
+
+    // CHAIN RECORDS
+    input logic       push_valid_i,
+    input zam_entry_t push_entry_i,
+    input logic       push_fp_i,
 
     // RESIDENCY AND RECALL
     input logic           [ZAM_FILL_LANES-1:0] held_valid_i,
@@ -83,10 +87,17 @@ module zam_tracker_chk
   logic [ZAM_ENTRIES-1:0]      passed_q;
   logic [  ZAM_SLOTS-1:0][3:0] inflight_q;
   logic [  ZAM_SLOTS-1:0][1:0] since_fp_q;  // saturating cycles since an FP issue
+  logic [ZAM_ENTRIES-1:0]      group_fp_q;  // FP class of each pushed group
   logic [ZAM_ENTRIES-1:0]      pass_members;
   logic                        accept;
 
   assign accept = chain_valid_i && chain_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (push_valid_i) begin
+      group_fp_q[push_entry_i] <= push_fp_i;
+    end
+  end
 
   always_comb begin
     pass_members = '0;
@@ -122,7 +133,7 @@ module zam_tracker_chk
         issue_here = issue_valid_i && (issue_slot_i == ZAM_SLOT_W'(slot));
         inflight_q[slot] <= inflight_q[slot] + 4'(issue_here) -
             4'(retire_valid_i && (retire_slot_i == ZAM_SLOT_W'(slot)));
-        if (issue_here && issue_fp_i) begin
+        if (issue_here && group_fp_q[issue_group_i]) begin
           since_fp_q[slot] <= '0;
         end else if (since_fp_q[slot] != '1) begin
           since_fp_q[slot] <= since_fp_q[slot] + 2'd1;
@@ -457,7 +468,6 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .issue_valid_i     (issue_valid),
     .issue_slot_i      (issue_slot),
     .issue_group_i     (look_group),
-    .issue_fp_i        (look_fp),
     .chain_nonempty_i  (chain_valid),
     .chain_head_i      (chain_head),
     .ready_flop_i      (u_issue.ready_q),
@@ -471,6 +481,9 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .pass_i            (pass.pass),
     .retire_valid_i    (pass.retire_valid),
     .retire_slot_i     (pass.retire_slot),
+    .push_valid_i      (u_chain.push_valid_i),
+    .push_entry_i      (u_chain.push_entry_i),
+    .push_fp_i         (u_chain.push_fp_i),
     .held_valid_i      (residency.held_valid),
     .held_slot_i       (residency.held_slot),
     .drain_valid_i     (residency.drain_valid),
