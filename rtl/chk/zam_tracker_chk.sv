@@ -53,9 +53,14 @@ module zam_tracker_chk
     input zam_slot_t                         retire_slot_i,
 
     // CHAIN RECORDS
-    input logic       push_valid_i,
-    input zam_entry_t push_entry_i,
-    input logic       push_fp_i,
+    input logic                         push_valid_i,
+    input zam_entry_t                   push_entry_i,
+    input logic                         push_fp_i,
+    input zam_entry_t [  ZAM_SLOTS-1:0] chain_tail_i,
+    input zam_entry_t [ZAM_ENTRIES-1:0] chain_next_i,
+    input logic       [  ZAM_SLOTS-1:0] chain_single_i,
+    input logic       [  ZAM_SLOTS-1:0] chain_next_last_i,
+    input logic       [  ZAM_SLOTS-1:0] chain_head_fp_i,
 
     // RESIDENCY AND RECALL
     input logic           [ZAM_FILL_LANES-1:0] held_valid_i,
@@ -385,6 +390,26 @@ module zam_tracker_chk
         (chain_nonempty_i[slot] && !group_busy_i[chain_head_i[slot]] &&
          (int'(since_fp_q[slot]) >= ZAM_FP_ISSUE_GAP - 1)));
 
+    // The per-slot length and head FP flags of the chain must agree with its
+    // pointers and with the FP class recorded for the head group.
+    a_single_pointers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chain_nonempty_i[slot] |->
+        chain_single_i[slot] == (chain_head_i[slot] == chain_tail_i[slot]));
+
+    a_next_last_pointers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chain_nonempty_i[slot] && !chain_single_i[slot] |-> chain_next_last_i[slot] ==
+        (chain_next_i[chain_head_i[slot]] == chain_tail_i[slot]));
+
+    a_head_fp_record :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chain_nonempty_i[slot] |-> chain_head_fp_i[slot] == group_fp_q[chain_head_i[slot]]);
+
+    a_flags_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !chain_nonempty_i[slot] |-> !chain_single_i[slot] && !chain_next_last_i[slot]);
+
     a_busy_definition :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         slot_busy_i[slot] == (chain_nonempty_i[slot] || !inflight_zero_i[slot] ||
@@ -484,6 +509,11 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .push_valid_i      (u_chain.push_valid_i),
     .push_entry_i      (u_chain.push_entry_i),
     .push_fp_i         (u_chain.push_fp_i),
+    .chain_tail_i      (u_chain.tail_q),
+    .chain_next_i      (u_chain.next_q),
+    .chain_single_i    (chain_single),
+    .chain_next_last_i (chain_next_last),
+    .chain_head_fp_i   (chain_head_fp),
     .held_valid_i      (residency.held_valid),
     .held_slot_i       (residency.held_slot),
     .drain_valid_i     (residency.drain_valid),
