@@ -138,7 +138,7 @@ puts $report "END_PATHS"
 # WORST PATH PER ENDPOINT REGISTER
 # Bits of one bus usually fail together, so each register, bus or macro
 # appears once here with its worst path.
-proc list_registers {report title paths} {
+proc list_registers {report title paths limit} {
   puts $report $title
   puts $report [format "%-4s %9s %6s  %s -> %s" rank slack_ps levels startpoint endpoint]
   set rank 0
@@ -151,20 +151,20 @@ proc list_registers {report title paths} {
     dict set seen $end 1
     incr rank
     puts $report [path_line $rank $path [base_name [get_property $path startpoint]] $end]
-    if {$rank == 10} {
+    if {$rank == $limit} {
       break
     }
   }
   puts $report "END_[lindex [split $title _] 1]"
 }
 
-list_registers $report WORST_REGISTERS $ends
+list_registers $report WORST_REGISTERS $ends 10
 set internal {}
 if {[llength $launch_pins] > 0 && [llength $capture_pins] > 0} {
   set internal [find_timing_paths -path_delay max -from $launch_pins -to $capture_pins \
                   -group_path_count 20000 -endpoint_path_count 1 -sort_by_slack]
 }
-list_registers $report WORST_REG2REG $internal
+list_registers $report WORST_REG2REG $internal 20
 
 # WORST SLACK PER UNIT
 # Capture pins are sorted by the first part of their cell name, which is the
