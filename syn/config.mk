@@ -33,6 +33,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
 
+# HOLD REPAIR
+# Hold is repaired to 20 ps above zero after the clock tree and after global
+# routing, because the detailed route adds coupling and wire that the global
+# route estimate lacks. The barrier unit ended 1.3 ps short at BC without it.
+export HOLD_SLACK_MARGIN = 20
+
 # CLOCK TREE
 # Macros and flops are clocked from one tree. The separate macro tree is
 # balanced to the flops with delay buffers, which put the register file clock
