@@ -270,11 +270,13 @@ The snapshot shows the state at the start of the snapshot cycle. The events of t
 
 - A grant in the snapshot cycle. Its slot is registered, and in the choice cycle the way is masked in each snapshot whose set holds the slot. Two misses on one set in consecutive cycles therefore never take one way.
 - A hit in A2 in the snapshot cycle, which links its op into the slot at the end of that cycle. The fill engine ORs ``append_slot`` into the busy bit as it registers it. A hit that does not link because its slot is released keeps the way masked for one cycle, which is harmless.
-- The last pass of a slot retiring in the snapshot cycle. The tracker raises ``free_valid`` when the retiring slot has an empty chain, no first pass owed and no younger pass at P0 to P4. Every pass retires exactly five cycles after P0, so the tracker keeps the slots of the passes at P1 to P4 in a short shift register. The latency cannot vary, because the pipeline registers have no enable and are cleared only by the reset that also clears the tracker. The pass has priority on the bank ports and the write stage hands over its result, watch arm and wake mark without a handshake, so a retire is never delayed by bank traffic, back-pressure on the response or event channel, a poisoned word or a recall. The fill engine clears the busy bit of that slot as it registers it. The tracker checker asserts that every pass retires five cycles after P0, that the mark agrees with the per-slot count of passes in flight, and that a marked slot is idle in the next cycle unless an op links into it in the marking cycle.
+- The last pass of a slot retiring in the snapshot cycle. The tracker raises ``free_valid`` when the retiring slot has an empty chain, no first pass owed and no younger pass at P0 to P4. Every pass retires exactly five cycles after P0, so the tracker keeps the slots of the passes at P1 to P4 in a short shift register. The latency cannot vary, because the pipeline registers have no enable and are cleared only by the reset that also clears the tracker. The pass has priority on the bank ports and the write stage hands over its result, watch arm and wake mark without a handshake, so a retire is never delayed by bank traffic, back-pressure on the response or event channel, a poisoned word or a recall. The fill engine clears the busy bit of that slot as it registers it. When ``append_slot`` names the same slot in the same cycle, the append wins and the way is registered as busy. The op then links into a slot whose last pass has just retired, and clearing the bit would offer the way in the choice cycle and evict it under a live chain. The fill engine checker asserts that a way appended in the snapshot cycle is never granted in the choice cycle, and the fill engine unit test raises both marks on one slot with a miss on its set in A1 and every other way busy. The tracker checker asserts that every pass retires five cycles after P0, that the mark agrees with the per-slot count of passes in flight, and that a marked slot is idle in the next cycle unless an op links into it in the marking cycle.
 - A fill that completes in the snapshot cycle (``ready_valid``). The slot is registered as valid and not busy in state, so it is offered as soon as its chain is done.
-- Recalls. Every recall entry valid in the snapshot cycle, including one accepted in it, is compared with the tags of both sets, and an occupied way whose line matches is registered as recalled. The mask holds from the cycle after acceptance until one cycle after the entry is freed.
+- Recalls. Every recall entry valid in the snapshot cycle, including one accepted in it, is compared with the tags of both sets, and a way that is not invalid and whose line matches is registered as recalled. An invalid way is never masked by a recall. The mask holds from the cycle after acceptance through the cycle after the way is released without a refill or the entry is freed, whichever comes first.
 
-No other event makes an idle way busy within one cycle. Issue and passes need a chain, a first pass is owed only on a slot that is filling, a drain starts at the earliest two cycles after its recall is accepted, and a refill returns a slot that still has a chain. A slot freed by a drain is still masked by its recall, and is offered one cycle after the recall entry is freed. The watched bit and the pLRU bits are taken as they were in the snapshot cycle, because they only rank the candidates.
+No other event makes an idle way busy within one cycle. Issue and passes need a chain, a first pass is owed only on a slot that is filling, a drain starts at the earliest two cycles after its recall is accepted, and a refill returns a slot that still has a chain. The watched bit and the pLRU bits are taken as they were in the snapshot cycle, because they only rank the candidates.
+
+A drain release is not applied as a correction. When the recall hands its write-back over and releases the way without a refill in cycle r (``release_valid``), the snapshot of r still shows the way draining, and the directory shows it invalid from r + 1. The way is therefore first offered in cycle r + 2, while its recall entry still waits for the acknowledge and the response. This is one cycle later than a way whose last pass retires. A release with a refill returns the way to need-fill and keeps it busy. The fill engine unit test releases a way of a full set while a miss on the set waits in A2, and checks that the way is granted in r + 2 and in no cycle before.
 
 A held op is evaluated again in every cycle. While A2 holds, ``look_hold_set`` names the same set, so each choice runs on a snapshot one cycle old with the same corrections.
 
@@ -302,7 +304,7 @@ Between the grant and the readout the slot holds the new line. No pass reaches t
 Recall
 ------
 
-The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. Victim choice skips the way from the cycle after the recall's acceptance until the recall has drained and released it. A choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage), and the model orders it the same way. Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The readout decides on a refill from the ops already linked to the slot. When it releases the slot without a refill, an op that hit the slot and sits in the second append stage does not link, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
+The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. Victim choice skips the way from the cycle after the recall's acceptance until the recall has drained it and released it without a refill, and the released way is offered again as an invalid way in the cycle given in Victim stage. A choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage), and the model orders it the same way. Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The readout decides on a refill from the ops already linked to the slot. When it releases the slot without a refill, an op that hit the slot and sits in the second append stage does not link, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. The note on the protocol model lists all of them with their counterexamples.
 
 A recall of a held line blocks issue for the slot unless its first pass is owed, waits for the passes in flight to leave the write stage, reads all eight banks in one bubble cycle, writes the line back from its own staging with priority on the write lanes, and answers after the acknowledge. A remaining chain goes back to need-fill and reacquires after the response.
 

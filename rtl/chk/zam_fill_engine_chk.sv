@@ -14,6 +14,8 @@ module zam_fill_engine_chk
     input logic                                              look_next_valid,
     input logic            [   ZAM_SET_W-1:0]                look_next_set,
     input logic                                              advance,
+    input logic                                              append_valid,
+    input zam_slot_t                                         append_slot,
     input logic                                              req_valid,
     input zam_line_addr_t                                    req_line_addr,
     input logic                                              grant,
@@ -280,6 +282,13 @@ module zam_fill_engine_chk
 
   a_grant_not_recalled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !grant_recalled);
+
+  // An op that hits in A2 links at the end of the snapshot cycle, so its way
+  // stays masked in the choice cycle even if its last pass retires then.
+  a_appended_way_not_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) append_valid |=> !(grant && slot == $past(
+      append_slot
+  )));
 
   a_no_second_alloc_of_way :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit |=> !(commit && slot == $past(
@@ -678,6 +687,8 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .look_next_valid      (victim.look_next_valid),
     .look_next_set        (victim.look_next_set),
     .advance              (victim.advance),
+    .append_valid         (victim.append_valid),
+    .append_slot          (victim.append_slot),
     .req_valid            (victim.req_valid),
     .req_line_addr        (victim.req_line_addr),
     .grant                (victim.grant),

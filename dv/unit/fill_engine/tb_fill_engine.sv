@@ -1556,6 +1556,198 @@ module tb_fill_engine #(
 
   `include "write_back_cases.svh"
 
+  // VICTIM STAGE CASES
+  // Fills every way of a random set with an idle line and leaves the
+  // stand-in quiet, with no requests, recalls, forces or random chains.
+  task automatic fill_quiet_set(output int set);
+    knobs = random_knobs();
+    knobs.request_percent = 0;
+    knobs.recall_percent = 0;
+    knobs.force_percent = 0;
+    knobs.random_busy_percent = 0;
+    knobs.wrong_set_percent = 0;
+    set = $urandom_range(ZAM_SETS - 1);
+    for (int way = 0; way < ZAM_WAYS; way++) begin
+      zam_line_addr_t line;
+      do begin
+        line = {zam_tag_t'({$urandom(), $urandom()}), ZAM_SET_W'(set)};
+      end while (resident.exists(line));
+      request_line  = line;
+      request_valid = 1'b1;
+      for (int waited = 0; waited < 50 && request_valid; waited++) run(1);
+      check(!request_valid, $sformatf("line %0d of set %0d not granted", way, set));
+    end
+    drain(300);
+  endtask
+
+  function automatic zam_line_addr_t fresh_line(int set);
+    zam_line_addr_t line;
+    do begin
+      line = {zam_tag_t'({$urandom(), $urandom()}), ZAM_SET_W'(set)};
+    end while (resident.exists(line) || blocked(line));
+    return line;
+  endfunction
+
+  // Every way of the set but one keeps a chain until the given cycle.
+  task automatic busy_other_ways(int set, int way, int last_cycle);
+    for (int index = 0; index < ZAM_WAYS; index++) begin
+      if (index != way) busy_until[set*ZAM_WAYS+index] = last_cycle;
+    end
+  endtask
+
+  // Runs cycles in which the victim stage must grant nothing.
+  task automatic expect_no_grant(int cycles, string name);
+    repeat (cycles) begin
+      run(1);
+      check(!victim_if.grant, $sformatf(
+            "%s: grant of slot %0d in cycle %0d", name, victim_if.slot, cycle - 1));
+    end
+  endtask
+
+  // APPEND AND FREE ON ONE SLOT
+  // The last pass of way X retires in cycle c while an op that hit X sits in
+  // A2, so the tracker marks X both appended and free in c. A miss on the set
+  // is in A1 in c and every other way is busy. The append wins, so the miss
+  // gets no way in c + 1 and takes X only once the new chain is done. Without
+  // the append the same miss must take X in c + 1, which shows that the case
+  // reaches the choice.
+  task automatic append_meets_free_case(bit appended);
+    localparam int ChainCycles = 12;
+    int set;
+    int way;
+    int slot;
+    int mark;
+    int granted_at;
+    string name;
+
+    name = appended ? "append and free on one slot" : "free alone";
+    apply_reset(2);
+    fill_quiet_set(set);
+    way  = $urandom_range(ZAM_WAYS - 1);
+    slot = set * ZAM_WAYS + way;
+    busy_other_ways(set, way, cycle + 1000);
+
+    // last pass of X in flight
+    busy_until[slot] = cycle + 100;
+    run(3);
+    mark = cycle;
+    busy_until[slot] = appended ? mark + ChainCycles : mark + 1;
+
+    // marking cycle, with the miss named from A1
+    @(negedge clk);
+    drive();
+    check(victim_if.slot_busy[slot] && !request_valid, $sformatf(
+          "%s: slot %0d idle or A2 taken in the marking cycle", name, slot));
+    if (appended) begin
+      victim_if.append_valid = 1'b1;
+      victim_if.append_slot  = zam_slot_t'(slot);
+    end
+    next_valid = 1'b1;
+    next_line  = fresh_line(set);
+    #1;
+    observe();
+    victim_if.free_valid = 1'b1;
+    victim_if.free_slot  = zam_slot_t'(slot);
+    block_valid_last = block_valid;
+    block_addr_last = block_addr;
+    cycle++;
+
+    // choice cycle
+    run(1);
+    if (appended) begin
+      check(!victim_if.grant, $sformatf(
+            "%s: grant of slot %0d with every way of set %0d busy", name, victim_if.slot, set));
+      check(request_valid, $sformatf(
+            "%s: appended slot %0d granted in the next cycle", name, slot));
+    end else begin
+      check(victim_if.grant && victim_if.slot == zam_slot_t'(slot) && !request_valid, $sformatf(
+            "%s: freed slot %0d not granted in the next cycle", name, slot));
+    end
+
+    // with the append, X is offered in the cycle after its chain is marked done
+    if (appended) begin
+      granted_at = -1;
+      for (int waited = 0; waited < 2 * ChainCycles && granted_at < 0; waited++) begin
+        run(1);
+        if (victim_if.grant) granted_at = cycle - 1;
+      end
+      check(granted_at == mark + ChainCycles && victim_if.slot == zam_slot_t'(slot), $sformatf(
+            "%s: miss granted slot %0d in cycle %0d, expected slot %0d in cycle %0d", name,
+            victim_if.slot, granted_at, slot, mark + ChainCycles));
+    end
+
+    busy_other_ways(set, way, cycle);
+    drain(300);
+    final_checks(name);
+  endtask
+
+  // DRAIN RELEASE WITHOUT REFILL
+  // Way X of a full set is recalled while a miss on the set holds in A2 and
+  // every other way is busy. The recall drains X and hands its write-back
+  // over with no chain left, which releases X in that cycle r, so the
+  // directory shows X invalid from r + 1. The recall entry stays valid until
+  // well after the offer. X must be granted in r + 2 and in no cycle before.
+  task automatic drain_release_case();
+    int set;
+    int way;
+    int slot;
+    int release_cycle;
+    zam_line_addr_t recalled_line;
+
+    apply_reset(2);
+    fill_quiet_set(set);
+    way = $urandom_range(ZAM_WAYS - 1);
+    slot = set * ZAM_WAYS + way;
+    recalled_line = line_of_slot(slot);
+    busy_other_ways(set, way, cycle + 1000);
+
+    // recall accepted, miss on the full set
+    recalls[0].state = RC_BLOCK_ONLY;
+    recalls[0].slot = zam_slot_t'(slot);
+    recalls[0].line = recalled_line;
+    recalls[0].tag = -1;
+    recalls[0].countdown = 1000;
+    recalls[0].start = cycle;
+    request_line = fresh_line(set);
+    request_valid = 1'b1;
+    expect_no_grant(4, "drain release, recalled");
+
+    // drain, then the write-back handoff
+    slot_state[slot] = ZAM_SLOT_DRAINING;
+    expect_no_grant(3, "drain release, draining");
+    for (int bank = 0; bank < ZAM_WORDS; bank++) begin
+      recalls[0].data[bank*ZAM_WORD_W+:ZAM_WORD_W] = bank_mem[bank][slot];
+    end
+    recalls[0].poison = slot_poison[slot];
+    recalls[0].state = RC_PRESENT;
+    release_cycle = -1;
+    for (int waited = 0; waited < 20 && release_cycle < 0; waited++) begin
+      expect_no_grant(1, "drain release, before the handoff");
+      if (recalls[0].state == RC_WAIT_ACK) release_cycle = cycle - 1;
+    end
+    check(release_cycle >= 0, "drain release: recall write-back not taken");
+
+    // release without refill, the entry waits for its acknowledge
+    slot_state[slot] = ZAM_SLOT_INVALID;
+    resident.delete(recalled_line);
+    recalls[0].state = RC_BLOCK_ONLY;
+    recalls[0].countdown = 100;
+    run(1);
+    check(request_valid && !victim_if.grant, $sformatf(
+          "drain release: grant in r + 1 after a release in cycle %0d", release_cycle));
+    run(1);
+    check(!request_valid && victim_if.grant && victim_if.slot == zam_slot_t'(slot)
+          && !victim_if.victim_valid, $sformatf(
+          "drain release: slot %0d not granted as invalid in r + 2 after a release in cycle %0d",
+          slot, release_cycle));
+    check(block_valid[0] && block_addr[0] == recalled_line,
+          "drain release: recall entry gone before the offer");
+
+    busy_other_ways(set, way, cycle);
+    drain(300);
+    final_checks("drain release");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1710,6 +1902,11 @@ module tb_fill_engine #(
     // Write-backs with nothing staged behind them
     write_backs_after_traffic_case();
     lone_write_back_case();
+
+    // Victim stage corners
+    append_meets_free_case(1'b0);
+    append_meets_free_case(1'b1);
+    drain_release_case();
 
     check(grants > 1000 && victims > 500, "too few victims");
     check(table_waits > 10, "no ReadUnique held back by the table");
