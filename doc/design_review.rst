@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test`` unless it is a protocol model, which runs in ``make model``.
+Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test`` unless it is a protocol model, which runs in ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -113,3 +113,13 @@ Each fault below was shown with a concrete case against the architecture before 
      - wrong behaviour
      - The watch table keeps an entry whose wake has been handed over until the registered wake pulse of the event arbiter, one cycle after the port handshake, and frees the entries in the order their wakes were handed over, since the skid keeps that order and releases raise no wake pulse.
      - Top-level test ``watch_entry_until_wake_accepted``. Watch table unit test (``test_entry_held_until_accepted``) and checker (an entry is freed only by the pulse of its own wake). Formal proof ``watch_wake`` (``a_arm_free``).
+   * - 21
+     - The last pass of way W retires in snapshot cycle S, so ``free_valid`` names W, and in the same cycle op X on W's line links into W from A2. Op Y in A1 misses in W's set, and every other way of the set is busy. The corrections list said that ``append_slot`` is ORed into the busy bit and that ``free_slot`` clears it, without saying which wins. If the clear won, Y would take W in S+1 and evict W's line under X's chain.
+     - ambiguous specification, data corruption if built the other way
+     - The append wins. A way appended in the snapshot cycle is registered as busy whatever the free mark.
+     - Fill engine unit test (``append_meets_free_case``, with and without the append). Fill engine checker (``a_appended_way_not_granted``).
+   * - 22
+     - A recall drains way W and releases it without a refill in cycle r, while a miss waits on W's full set. The Victim stage section said W is offered one cycle after its recall entry is freed, the recall rule masked only an occupied way, and the Recall section ended the mask at the release. The three texts give three different offer cycles.
+     - ambiguous specification, lost cycles
+     - One rule in all three places, as the RTL does it. The recall mask applies only to a way that is not invalid. The snapshot of r still shows W draining, so W is first offered in r+2, while its recall entry still waits for the acknowledge.
+     - Fill engine unit test (``drain_release_case``, no grant up to r+1 and a grant of W in r+2). Top-level test ``miss_stream`` (808 set-full hold cycles, as in row 19).
