@@ -130,14 +130,7 @@ Issue never looks at the combiner in the same cycle. A group is busy in the two 
 - the FP gap counter after this cycle,
 - the pop of this cycle.
 
-For the slot that issues, the ready flop is set from the next group in its chain. The next group is ready when it exists, when no link into the slot in this or the previous cycle can have touched it, and when the issued group was not FP. The same slot can therefore issue its next group in the next cycle.
-
-The chain keeps two more fields per slot in flops, so that the ready and gap flops of a slot see only their own slot's state and the one-hot grant selects between the issue and the idle value:
-
-- the number of groups behind the head (0 to 63), which gives "head is the tail" at 0 and "next group is the tail" at 1,
-- the FP class of the head group.
-
-A push into an empty chain, or into a chain whose last group pops in the same cycle, sets the count to 0 and the head FP flag from the pushed op. Otherwise a push adds one and a pop subtracts one. On a pop that leaves groups the new head's FP flag comes from a per-entry copy of the next group's class, which is written together with the next pointer when a group is linked behind that entry. The selects by the issued slot number then end at chain flops and no longer run on into the issue state.
+For the slot that issues, the ready flop is set from the next group in its chain, which the chain holds in flops. The next group is ready when it exists, when no link into the slot in this or the previous cycle can have touched it, and when the issued group was not FP. The same slot can therefore issue its next group in the next cycle.
 
 Whether a link joins the tail group or opens a new one is decided in the same cycle as issue. The ready logic does not wait for that decision and treats every link as a change to the tail group. A slot whose tail group is the next to issue can lose one cycle when an op opens a new group behind it. Under a hot word the tail group takes a link in nearly every cycle anyway, so the loss does not show.
 

@@ -63,7 +63,7 @@ The directory state, tags, slot states, recall blocks, bubble and refill-read re
 Induction helpers
 -----------------
 
-The proofs use k-induction, which needs the checked properties to be inductive. Each harness therefore also asserts a few invariants that tie its own bookkeeping to the unit state (the pending release flops of the barrier, the entry states and answer register of the recall engine, the entry flops, RAM row, read stage and output queue of the watch table, the head, tail, length and next pointers and the ready flops of the tracker, checked against its queues). These helpers are proved along with the properties. They refer to internal names, so a change to those registers needs the helpers updated, while the properties themselves stay at the ports.
+The proofs use k-induction, which needs the checked properties to be inductive. Each harness therefore also asserts a few invariants that tie its own bookkeeping to the unit state (the pending release flops of the barrier, the entry states and answer register of the recall engine, the entry flops, RAM row, read stage and output queue of the watch table, the head, tail and next pointers and the ready flops of the tracker, checked against its queues). These helpers are proved along with the properties. They refer to internal names, so a change to those registers needs the helpers updated, while the properties themselves stay at the ports.
 
 Fill engine harness
 -------------------

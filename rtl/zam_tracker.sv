@@ -62,11 +62,11 @@ module zam_tracker
   zam_entry_t   [ZAM_SLOTS-1:0] chain_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [ZAM_SLOTS-1:0] chain_single;
-  logic         [ZAM_SLOTS-1:0] chain_next_last;
-  logic         [ZAM_SLOTS-1:0] chain_head_fp;
   zam_slot_t                    look_slot;
   zam_entry_t                   look_group;
   zam_members_t                 look_members;
+  logic                         look_fp;
+  logic                         look_next_last;
   logic                         issue_valid;
   zam_slot_t                    issue_slot;
   logic         [ZAM_SLOTS-1:0] issue_grant;
@@ -163,25 +163,25 @@ module zam_tracker
 
   // CHAINS
   zam_tracker_chain u_chain (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .push_valid_i     (link && !merge.merge),
-      .push_slot_i      (link_slot),
-      .push_entry_i     (second_req_q.entry),
-      .push_fp_i        (second_req_q.op_class == ZAM_CL_FP),
-      .join_valid_i     (merge.merge),
-      .join_group_i     (merge.merge_group),
-      .join_entry_i     (second_req_q.entry),
-      .join_index_i     (merge.merge_index),
-      .look_slot_i      (look_slot),
-      .pop_valid_i      (issue_valid),
-      .look_group_o     (look_group),
-      .look_members_o   (look_members),
-      .chain_valid_o    (chain_valid),
-      .chain_head_o     (chain_head),
-      .chain_single_o   (chain_single),
-      .chain_next_last_o(chain_next_last),
-      .chain_head_fp_o  (chain_head_fp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_valid_i    (link && !merge.merge),
+      .push_slot_i     (link_slot),
+      .push_entry_i    (second_req_q.entry),
+      .push_fp_i       (second_req_q.op_class == ZAM_CL_FP),
+      .join_valid_i    (merge.merge),
+      .join_group_i    (merge.merge_group),
+      .join_entry_i    (second_req_q.entry),
+      .join_index_i    (merge.merge_index),
+      .look_slot_i     (look_slot),
+      .pop_valid_i     (issue_valid),
+      .look_group_o    (look_group),
+      .look_members_o  (look_members),
+      .look_fp_o       (look_fp),
+      .look_next_last_o(look_next_last),
+      .chain_valid_o   (chain_valid),
+      .chain_head_o    (chain_head),
+      .chain_single_o  (chain_single)
   );
 
   // ISSUE
@@ -190,8 +190,8 @@ module zam_tracker
       .rst_ni           (rst_ni),
       .chain_valid_i    (chain_valid),
       .chain_single_i   (chain_single),
-      .chain_next_last_i(chain_next_last),
-      .chain_head_fp_i  (chain_head_fp),
+      .head_fp_i        (look_fp),
+      .head_next_last_i (look_next_last),
       .link_valid_i     (link),
       .link_slot_i      (link_slot),
       .slot_state_i     (dir.state),

@@ -22,40 +22,38 @@ module zam_tracker_chain
     input  logic         pop_valid_i,
     output zam_entry_t   look_group_o,
     output zam_members_t look_members_o,
+    output logic         look_fp_o,
+    output logic         look_next_last_o,
 
     // CHAIN STATE
     output logic       [ZAM_SLOTS-1:0] chain_valid_o,
     output zam_entry_t [ZAM_SLOTS-1:0] chain_head_o,
-    output logic       [ZAM_SLOTS-1:0] chain_single_o,
-    output logic       [ZAM_SLOTS-1:0] chain_next_last_o,  // group after the head is the tail
-    output logic       [ZAM_SLOTS-1:0] chain_head_fp_o
+    output logic       [ZAM_SLOTS-1:0] chain_single_o
 );
 
   // SLOT CHAINS
-  logic         [  ZAM_SLOTS-1:0]                  valid_q;
-  zam_entry_t   [  ZAM_SLOTS-1:0]                  head_q;
-  zam_entry_t   [  ZAM_SLOTS-1:0]                  tail_q;
-  logic         [  ZAM_SLOTS-1:0][ZAM_ENTRY_W-1:0] behind_q;  // groups behind the head
-  logic         [  ZAM_SLOTS-1:0]                  head_fp_q;
+  logic         [  ZAM_SLOTS-1:0] valid_q;
+  zam_entry_t   [  ZAM_SLOTS-1:0] head_q;
+  zam_entry_t   [  ZAM_SLOTS-1:0] tail_q;
 
   // GROUPS, INDEXED BY HEAD ENTRY
-  zam_entry_t   [ZAM_ENTRIES-1:0]                  next_q;
-  logic         [ZAM_ENTRIES-1:0]                  next_fp_q;  // FP class of the next group
-  zam_members_t [ZAM_ENTRIES-1:0]                  members_q;
+  zam_entry_t   [ZAM_ENTRIES-1:0] next_q;
+  zam_members_t [ZAM_ENTRIES-1:0] members_q;
+  logic         [ZAM_ENTRIES-1:0] fp_q;
 
   // LOOK AND POP
   // The successor comes from a flop, so a slot can pop again in the next cycle.
-  zam_entry_t                                      look_next;
-  logic                                            look_last;
+  zam_entry_t                     look_next;
+  logic                           look_last;
 
   assign look_group_o = head_q[look_slot_i];
   assign look_members_o = members_q[look_group_o];
+  assign look_fp_o = fp_q[look_group_o];
   assign look_next = next_q[look_group_o];
-  assign look_last = chain_single_o[look_slot_i];
+  assign look_last = look_group_o == tail_q[look_slot_i];
+  assign look_next_last_o = look_next == tail_q[look_slot_i];
 
   // CHAIN POINTERS
-  // The length and the FP class of the head are kept per slot, so the issue
-  // unit updates its ready and gap flops without a read through head_q.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -86,18 +84,11 @@ module zam_tracker_chain
         tail_q[slot] <= push_entry_i;
         if (!remains) begin
           head_q[slot] <= push_entry_i;
-          behind_q[slot] <= '0;
-          head_fp_q[slot] <= push_fp_i;
         end else if (pop_here) begin
           head_q[slot] <= look_next;
-          head_fp_q[slot] <= next_fp_q[look_group_o];
-        end else begin
-          behind_q[slot] <= behind_q[slot] + ZAM_ENTRY_W'(1);
         end
       end else if (pop_here && !look_last) begin
         head_q[slot] <= look_next;
-        behind_q[slot] <= behind_q[slot] - ZAM_ENTRY_W'(1);
-        head_fp_q[slot] <= next_fp_q[look_group_o];
       end
     end
   end
@@ -107,10 +98,10 @@ module zam_tracker_chain
   always_ff @(posedge clk_i) begin
     if (push_valid_i && valid_q[push_slot_i]) begin
       next_q[tail_q[push_slot_i]] <= push_entry_i;
-      next_fp_q[tail_q[push_slot_i]] <= push_fp_i;
     end
     if (push_valid_i) begin
       members_q[push_entry_i] <= '0;
+      fp_q[push_entry_i] <= push_fp_i;
     end
     if (join_valid_i) begin
       members_q[join_group_i].count_minus_one <= join_index_i;
@@ -118,13 +109,11 @@ module zam_tracker_chain
     end
   end
 
-  assign chain_valid_o   = valid_q;
-  assign chain_head_o    = head_q;
-  assign chain_head_fp_o = head_fp_q;
+  assign chain_valid_o = valid_q;
+  assign chain_head_o  = head_q;
 
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_single
-    assign chain_single_o[slot] = valid_q[slot] && (behind_q[slot] == '0);
-    assign chain_next_last_o[slot] = valid_q[slot] && (behind_q[slot] == ZAM_ENTRY_W'(1));
+    assign chain_single_o[slot] = valid_q[slot] && (head_q[slot] == tail_q[slot]);
   end
 
 endmodule

@@ -8,8 +8,8 @@ module zam_tracker_issue
     // CHAINS
     input logic [ZAM_SLOTS-1:0] chain_valid_i,
     input logic [ZAM_SLOTS-1:0] chain_single_i,  // head group is the tail
-    input logic [ZAM_SLOTS-1:0] chain_next_last_i,  // group after the head is the tail
-    input logic [ZAM_SLOTS-1:0] chain_head_fp_i,
+    input logic                 head_fp_i,
+    input logic                 head_next_last_i,  // group after the issued head is the tail
 
     // LINK FROM THE APPEND STAGE
     input logic      link_valid_i,
@@ -141,8 +141,7 @@ module zam_tracker_issue
             (link_last_valid_q && (link_last_slot_q == ZAM_SLOT_W'(slot)));
 
         if (issue_here) begin
-          ready_q[slot] <= !chain_single_i[slot] && !(linked && chain_next_last_i[slot]) &&
-              !chain_head_fp_i[slot];
+          ready_q[slot] <= !chain_single_i[slot] && !(linked && head_next_last_i) && !head_fp_i;
         end else begin
           ready_q[slot] <= chain_valid_i[slot] && !(chain_single_i[slot] && linked) &&
               (gap_q[slot] <= GAP_W'(1));
@@ -171,7 +170,7 @@ module zam_tracker_issue
 
         inflight_q[slot] <= inflight_q[slot] + INFLIGHT_W'(issue_here) - INFLIGHT_W'(retire_here);
 
-        if (issue_here && chain_head_fp_i[slot]) begin
+        if (issue_here && head_fp_i) begin
           gap_q[slot] <= GAP_START;
         end else if (gap_q[slot] != '0) begin
           gap_q[slot] <= gap_q[slot] - GAP_W'(1);

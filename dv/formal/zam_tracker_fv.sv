@@ -36,11 +36,11 @@ module zam_tracker_fv
   zam_slot_t                    look_slot;
   zam_entry_t                   look_group;
   zam_members_t                 look_members;
+  logic                         look_fp;
+  logic                         look_next_last;
   logic         [ZAM_SLOTS-1:0] chain_valid;
   zam_entry_t   [ZAM_SLOTS-1:0] chain_head;
   logic         [ZAM_SLOTS-1:0] chain_single;
-  logic         [ZAM_SLOTS-1:0] chain_next_last;
-  logic         [ZAM_SLOTS-1:0] chain_head_fp;
   logic         [ZAM_SLOTS-1:0] slot_busy;
   logic         [ZAM_SLOTS-1:0] inflight_zero;
   logic         [ZAM_SLOTS-1:0] first_pass_owed;
@@ -48,25 +48,25 @@ module zam_tracker_fv
   assign look_slot = refill_read ? refill_slot : issue_slot;
 
   zam_tracker_chain u_chain (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .push_valid_i     (push_valid),
-      .push_slot_i      (link_slot),
-      .push_entry_i     (push_entry),
-      .push_fp_i        (push_fp),
-      .join_valid_i     (join_valid),
-      .join_group_i     (join_group),
-      .join_entry_i     (join_entry),
-      .join_index_i     (join_index),
-      .look_slot_i      (look_slot),
-      .pop_valid_i      (issue_valid),
-      .look_group_o     (look_group),
-      .look_members_o   (look_members),
-      .chain_valid_o    (chain_valid),
-      .chain_head_o     (chain_head),
-      .chain_single_o   (chain_single),
-      .chain_next_last_o(chain_next_last),
-      .chain_head_fp_o  (chain_head_fp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_valid_i    (push_valid),
+      .push_slot_i     (link_slot),
+      .push_entry_i    (push_entry),
+      .push_fp_i       (push_fp),
+      .join_valid_i    (join_valid),
+      .join_group_i    (join_group),
+      .join_entry_i    (join_entry),
+      .join_index_i    (join_index),
+      .look_slot_i     (look_slot),
+      .pop_valid_i     (issue_valid),
+      .look_group_o    (look_group),
+      .look_members_o  (look_members),
+      .look_fp_o       (look_fp),
+      .look_next_last_o(look_next_last),
+      .chain_valid_o   (chain_valid),
+      .chain_head_o    (chain_head),
+      .chain_single_o  (chain_single)
   );
 
   zam_tracker_issue u_issue (
@@ -74,8 +74,8 @@ module zam_tracker_fv
       .rst_ni           (rst_ni),
       .chain_valid_i    (chain_valid),
       .chain_single_i   (chain_single),
-      .chain_next_last_i(chain_next_last),
-      .chain_head_fp_i  (chain_head_fp),
+      .head_fp_i        (look_fp),
+      .head_next_last_i (look_next_last),
       .link_valid_i     (push_valid || join_valid),
       .link_slot_i      (link_slot),
       .slot_state_i     (slot_state),
@@ -218,8 +218,8 @@ module zam_tracker_fv
   end
 
   // INDUCTION HELPERS
-  // The head, the tail, the length and every next pointer of a tracked chain
-  // match its queue, and no entry sits twice in the queues.
+  // The head, the tail and every next pointer of a tracked chain match its
+  // queue, and no entry sits twice in the queues.
   logic [TRACKED_SLOTS-1:0]                      slot_good;
   logic [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] tail_good;
   logic [TRACKED_SLOTS-1:0][TRACKED_ENTRIES-1:0] link_good;
@@ -231,8 +231,7 @@ module zam_tracker_fv
     assign head = u_chain.head_q[TRACKED[pick]];
     assign tail = u_chain.tail_q[TRACKED[pick]];
     assign slot_good[pick] = count_q[pick] <= COUNT_W'(TRACKED_ENTRIES)
-        && (count_q[pick] == '0 || (head == queue_q[pick][0]
-        && int'(u_chain.behind_q[TRACKED[pick]]) + 1 == int'(count_q[pick])));
+        && (count_q[pick] == '0 || head == queue_q[pick][0]);
 
     for (genvar rank = 0; rank < TRACKED_ENTRIES; rank++) begin : g_rank
       logic                                          held;

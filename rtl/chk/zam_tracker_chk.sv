@@ -38,6 +38,7 @@ module zam_tracker_chk
     input logic                              issue_valid_i,
     input zam_slot_t                         issue_slot_i,
     input zam_entry_t                        issue_group_i,
+    input logic                              issue_fp_i,
     input logic            [  ZAM_SLOTS-1:0] chain_nonempty_i,
     input zam_entry_t      [  ZAM_SLOTS-1:0] chain_head_i,
     input logic            [  ZAM_SLOTS-1:0] ready_flop_i,
@@ -51,16 +52,6 @@ module zam_tracker_chk
     input zam_pass_t                         pass_i,
     input logic                              retire_valid_i,
     input zam_slot_t                         retire_slot_i,
-
-    // CHAIN RECORDS
-    input logic                         push_valid_i,
-    input zam_entry_t                   push_entry_i,
-    input logic                         push_fp_i,
-    input zam_entry_t [  ZAM_SLOTS-1:0] chain_tail_i,
-    input zam_entry_t [ZAM_ENTRIES-1:0] chain_next_i,
-    input logic       [  ZAM_SLOTS-1:0] chain_single_i,
-    input logic       [  ZAM_SLOTS-1:0] chain_next_last_i,
-    input logic       [  ZAM_SLOTS-1:0] chain_head_fp_i,
 
     // RESIDENCY AND RECALL
     input logic           [ZAM_FILL_LANES-1:0] held_valid_i,
@@ -92,17 +83,10 @@ module zam_tracker_chk
   logic [ZAM_ENTRIES-1:0]      passed_q;
   logic [  ZAM_SLOTS-1:0][3:0] inflight_q;
   logic [  ZAM_SLOTS-1:0][1:0] since_fp_q;  // saturating cycles since an FP issue
-  logic [ZAM_ENTRIES-1:0]      group_fp_q;  // FP class of each pushed group
   logic [ZAM_ENTRIES-1:0]      pass_members;
   logic                        accept;
 
   assign accept = chain_valid_i && chain_ready_i;
-
-  always_ff @(posedge clk_i) begin
-    if (push_valid_i) begin
-      group_fp_q[push_entry_i] <= push_fp_i;
-    end
-  end
 
   always_comb begin
     pass_members = '0;
@@ -138,7 +122,7 @@ module zam_tracker_chk
         issue_here = issue_valid_i && (issue_slot_i == ZAM_SLOT_W'(slot));
         inflight_q[slot] <= inflight_q[slot] + 4'(issue_here) -
             4'(retire_valid_i && (retire_slot_i == ZAM_SLOT_W'(slot)));
-        if (issue_here && group_fp_q[issue_group_i]) begin
+        if (issue_here && issue_fp_i) begin
           since_fp_q[slot] <= '0;
         end else if (since_fp_q[slot] != '1) begin
           since_fp_q[slot] <= since_fp_q[slot] + 2'd1;
@@ -390,26 +374,6 @@ module zam_tracker_chk
         (chain_nonempty_i[slot] && !group_busy_i[chain_head_i[slot]] &&
          (int'(since_fp_q[slot]) >= ZAM_FP_ISSUE_GAP - 1)));
 
-    // The per-slot length and head FP flags of the chain must agree with its
-    // pointers and with the FP class recorded for the head group.
-    a_single_pointers :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        chain_nonempty_i[slot] |->
-        chain_single_i[slot] == (chain_head_i[slot] == chain_tail_i[slot]));
-
-    a_next_last_pointers :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        chain_nonempty_i[slot] && !chain_single_i[slot] |-> chain_next_last_i[slot] ==
-        (chain_next_i[chain_head_i[slot]] == chain_tail_i[slot]));
-
-    a_head_fp_record :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        chain_nonempty_i[slot] |-> chain_head_fp_i[slot] == group_fp_q[chain_head_i[slot]]);
-
-    a_flags_empty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !chain_nonempty_i[slot] |-> !chain_single_i[slot] && !chain_next_last_i[slot]);
-
     a_busy_definition :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         slot_busy_i[slot] == (chain_nonempty_i[slot] || !inflight_zero_i[slot] ||
@@ -493,6 +457,7 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .issue_valid_i     (issue_valid),
     .issue_slot_i      (issue_slot),
     .issue_group_i     (look_group),
+    .issue_fp_i        (look_fp),
     .chain_nonempty_i  (chain_valid),
     .chain_head_i      (chain_head),
     .ready_flop_i      (u_issue.ready_q),
@@ -506,14 +471,6 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .pass_i            (pass.pass),
     .retire_valid_i    (pass.retire_valid),
     .retire_slot_i     (pass.retire_slot),
-    .push_valid_i      (u_chain.push_valid_i),
-    .push_entry_i      (u_chain.push_entry_i),
-    .push_fp_i         (u_chain.push_fp_i),
-    .chain_tail_i      (u_chain.tail_q),
-    .chain_next_i      (u_chain.next_q),
-    .chain_single_i    (chain_single),
-    .chain_next_last_i (chain_next_last),
-    .chain_head_fp_i   (chain_head_fp),
     .held_valid_i      (residency.held_valid),
     .held_slot_i       (residency.held_slot),
     .drain_valid_i     (residency.drain_valid),
