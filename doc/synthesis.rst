@@ -123,154 +123,230 @@ Results
 Whole block
 -----------
 
-The whole of ``zam_top`` was last run with ``make synth-hier`` (``syn/synth.sh build/synth-hier SYNTH_HIERARCHICAL=1``), which keeps the unit boundaries and gives the per-unit table. The flat run of the same RTL (``make synth``) takes about three hours of abc on one core on this shared machine. It was started and stopped unfinished. The hierarchical run took about an hour.
+The flat run (``make synth``, ``syn/synth.sh build/synth``) is the measure for the whole of ``zam_top``. It took 1 hour 13 minutes of synthesis, nearly all of it abc on one core, in 2.0 GB, and the timing run took about 8 minutes. The shipped RTL meets 450 MHz at WC before placement.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25
+   :widths: 50 25 25
 
    * - Figure
-     - Value
+     - Shipped RTL
+     - RTL before the victim-choice and error-log changes
    * - Cells, macros included
-     - 436,343
+     - 405,573
+     - 401,683
    * - Flops, macros included
-     - 48,126
+     - 47,685
+     - 47,653
    * - fakeregfile macros
      - 28
+     - 28
    * - Area, cells and macros (um2)
-     - 61,490.7
+     - 58,283.0
+     - 57,971.8
    * - Worst setup slack, WC (ps)
-     - -114.0
+     - 20.2
+     - -245.7
    * - Total negative slack, WC (ps)
-     - -28,943.3
+     - 0.0
+     - -8,038.7
+   * - Failing endpoints
+     - 0
+     - 155
    * - Worst slack, register to register (ps)
-     - -114.0
+     - 20.2
+     - -7.6
    * - Worst slack, input to register (ps)
-     - 285.6
+     - 321.9
+     - -245.7
    * - Worst slack, register to output (ps)
-     - 1,012.4
+     - 828.0
+     - 872.1
    * - Worst slack, input to output (ps)
-     - 751.2
+     - 674.7
+     - 681.1
 
-The block misses 450 MHz at WC by 114.0 ps in this run. Every failing endpoint, 1,082 in all, is a chain register of the tracker, and every failing path starts at the registered ``advance`` of the victim stage. The classes below are from the run of the RTL before the plain add of the integer ALU and the watch entry change (-112.2 ps, -39,624.6 ps total, 1,383 failing endpoints, 435,960 cells), which those changes do not touch:
+The earlier RTL failed on two classes. 32 bits of ``u_csr.overflow_q`` (``ERRLOG_OVERFLOW``) failed by up to 245.7 ps on a path from ``rst_ni`` and the APB inputs, with their 30 % input delay, through the port gating and the error log clear into the saturating add. 123 tracker endpoints failed by up to 7.6 ps, from the directory state through the issue pick into ``ready_q`` and the pass register. Two changes followed:
+
+- The victim stage runs the preference classes and the pLRU walk on both set snapshots and lets the registered ``advance`` pick the finished result, so ``advance_q`` drives one select in front of the grant (Architecture, Victim stage).
+- The overflow counter forms the sum with the log clear and the sum without it side by side, and the clear selects between them last. Its APB path is now a decode and one select (8 cells instead of 20 in the unit run).
+
+A third change kept the group count and the FP class of the head group per slot in the tracker chain, so that the issue flops no longer read through ``head_q``. In the unit run it took the path from ``dir.state`` to ``u_issue/ready_q`` from -339.4 ps to 185.9 ps, but the flat run of the block with it gave -122.9 ps, on the pass register and the chain head behind the same pick, and the change was taken out. In that run the watch table's path from ``valid_q`` to ``read_reason_q`` gave -68.6 ps, against 174.9 ps in the run of the shipped RTL, although the watch table RTL was the same. abc's mapping of these 40-level paths therefore moves by more than the margin of the shipped RTL between runs of nearly the same design.
+
+Margin for layout
+~~~~~~~~~~~~~~~~~
+
+These are the twenty worst register-to-register endpoints of the flat run of the shipped RTL, one line per register, bus or macro. The report came from ``syn/sta.tcl`` on the netlist of ``make synth``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 8 40 40
+   :widths: 8 10 8 37 37
 
-   * - Slack (ps)
-     - Cells
+   * - Rank
+     - Slack (ps)
+     - Levels
      - Start
      - End
-   * - -112.2
-     - 48
-     - ``u_fill_engine/u_victim/advance_q``
-     - ``u_tracker/u_chain/chain_head_o``
-   * - -38.2
-     - 46
-     - ``u_fill_engine/u_victim/advance_q``
-     - ``u_tracker/u_chain/members_q``
-   * - -33.9
-     - 46
-     - ``u_fill_engine/u_victim/advance_q``
-     - ``u_tracker/u_chain/next_q``
-   * - -10.9
+   * - 1
+     - 20.2
+     - 43
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_tracker.u_issue.ready_q``
+   * - 2
+     - 41.3
+     - 45
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_tracker.u_chain.chain_head_o``
+   * - 3
+     - 56.3
      - 44
-     - ``u_fill_engine/u_victim/advance_q``
-     - ``u_tracker/u_chain/tail_q``
-   * - -8.0
-     - 45
-     - ``u_fill_engine/u_victim/advance_q``
-     - ``u_tracker/u_chain/fp_q``
-   * - -4.5
-     - 45
-     - ``u_fill_engine/u_victim/advance_q``
-     - ``u_tracker/u_chain/chain_valid_o``
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_tracker.u_issue.gap_q``
+   * - 4
+     - 73.2
+     - 43
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_tracker.pass.pass``
+   * - 5
+     - 159.2
+     - 40
+     - ``u_fill_engine.u_victim.choice``
+     - ``u_line_buffer.u_directory.poison_o``
+   * - 6
+     - 164.7
+     - 42
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_tracker.u_chain.chain_valid_o``
+   * - 7
+     - 174.9
+     - 38
+     - ``u_watch_table.valid_q``
+     - ``u_watch_table.read_reason_q``
+   * - 8
+     - 236.4
+     - 38
+     - ``u_fill_engine.u_victim.choice``
+     - ``u_tracker.u_chain.members_q``
+   * - 9
+     - 242.6
+     - 36
+     - ``u_watch_table.valid_q``
+     - ``u_watch_table.queued_q``
+   * - 10
+     - 247.1
+     - 39
+     - ``u_fill_engine.u_victim.choice``
+     - ``u_tracker.u_chain.next_q``
+   * - 11
+     - 260.4
+     - 39
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_tracker.pass_head_q``
+   * - 12
+     - 281.5
+     - 38
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_combiner.u_group_ram`` macro
+   * - 13
+     - 281.5
+     - 38
+     - ``u_line_buffer.u_directory.state_o``
+     - ``u_tracker.u_entry_ram`` macro
+   * - 14
+     - 307.4
+     - 40
+     - ``u_line_buffer.u_rmw.write_fp``
+     - ``u_line_buffer.u_rmw.u_fp_alu.s1_small_q``
+   * - 15
+     - 314.1
+     - 33
+     - ``u_fill_engine.u_stage.written_q``
+     - ``u_fill_engine.u_stage.written_q``
+   * - 16
+     - 325.1
+     - 37
+     - ``u_watch_table.valid_q``
+     - ``u_watch_table.u_drain_arb.mask_q``
+   * - 17
+     - 339.7
+     - 34
+     - ``u_watch_table.valid_q``
+     - ``u_watch_table.read_index_q``
+   * - 18
+     - 341.1
+     - 35
+     - ``u_line_buffer.u_rmw.op_q``
+     - ``u_line_buffer.u_rmw.new_q``
+   * - 19
+     - 342.5
+     - 37
+     - ``u_fill_engine.u_victim.choice``
+     - ``u_combiner.u_merge.open_compare_q``
+   * - 20
+     - 342.7
+     - 37
+     - ``u_fill_engine.u_victim.choice``
+     - ``u_combiner.u_merge.open_class_q``
 
-On these paths the registered ``advance`` selects one of the two set snapshots, the victim choice gives the grant and the slot, the tracker links the op in A2, the combiner decides the merge from the appended slot, and the chain registers are written. Choosing a victim in both snapshots and selecting the result with ``advance_q`` at the end would take the select off the front of the path. The next paths, from the directory state into the tracker's issue ready and gap registers, pass with 18.2 ps and 46.7 ps.
+Six of them have less than 100 ps in some run: ranks 1 to 4 and 6 cross from the directory into the tracker, and rank 7 lies inside the watch table. The tracker paths run from a flop of another unit, so no unit layout times them as they are in the block, and the tracker's own unit run cannot pass its port budgets (Layout). The watch table's layout was stopped before the end (Layout). No path was restructured for layout margin in this round, because the only restructuring tried, the per-slot chain flags above, made the flat run worse.
 
-The per-unit table below is from the same earlier run. In the run of the current RTL every unit is within 1 % of these cell counts, and again only ``u_tracker`` fails.
+Per unit
+~~~~~~~~
+
+``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. The table below is from a hierarchical run of the RTL before the error log change and the reset of the RMW forward register, which touch only ``u_csr`` and ``u_line_buffer``. That run gave -73.4 ps worst slack at WC and -11,570.1 ps total, with 327 failing endpoints, all from the directory state into ``u_issue/ready_q`` (-73.4 ps) and ``u_issue/gap_q`` (-59.5 ps) of the tracker. The paths from the victim stage into the tracker chain pass with 19.7 ps. The same run of the RTL before the victim-choice change gave -114.0 ps with 1,082 failing endpoints on those chain paths.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 11 13 13 28
+   :widths: 40 20 20 20
 
    * - Unit
      - Cells
      - Flops
      - Area (um2)
-     - Worst slack (ps)
-     - Worst path
    * - ``u_fill_engine``
-     - 173,918
-     - 14,594
-     - 20,461.3
-     - 560.4
-     - ``u_victim/advance_q`` to ``u_table/block_slot_q``
+     - 172,981
+     - 14,626
+     - 20,430.9
    * - ``u_line_buffer``
-     - 81,800
+     - 82,113
      - 10,820
-     - 15,247.8
-     - 164.5
-     - ``u_victim/advance_q`` to ``u_directory/poison_o``
+     - 15,278.7
    * - ``u_tracker``
-     - 37,437
+     - 37,510
      - 5,260
-     - 5,636.4
-     - -112.2
-     - ``u_victim/advance_q`` to ``u_chain/chain_head_o``
+     - 5,623.3
    * - ``u_recall_engine``
-     - 31,078
+     - 31,079
      - 2,663
-     - 3,544.2
-     - 920.9
-     - ``rst_ni`` to ``recall_block_o``
+     - 3,562.6
    * - ``u_combiner``
      - 24,419
      - 3,806
      - 4,262.8
-     - 188.4
-     - ``u_victim/advance_q`` to ``u_merge/older_q``
    * - ``u_watch_table``
-     - 17,669
-     - 2,973
-     - 2,788.2
-     - 322.0
-     - ``queued_q`` to ``read_reason_q``
+     - 17,629
+     - 3,004
+     - 2,791.0
    * - ``u_response``
      - 16,852
      - 3,168
      - 3,015.2
-     - 1,126.9
-     - ``rst_ni`` to ``u_evt.u_skid.skid_data_q``
    * - ``u_barrier``
      - 13,407
      - 1,506
      - 1,922.5
-     - 337.7
-     - ``barrier`` to ``forward_state_q``
    * - ``u_ingress``
      - 10,321
      - 1,927
      - 1,443.9
-     - 457.0
-     - ``u_victim/advance_q`` to ``pending_q``
    * - ``u_csr``
      - 5,206
      - 612
      - 700.7
-     - 321.9
-     - ``u_victim/advance_q`` to ``perf_event_q``
    * - top level, reset register and poison queues
-     - 23,853
-     - 766
-     - 2,421.0
-     - 471.0
-     - ``lrd1_tag_i`` to the poison queue storage
-
-A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends. The same run of the RTL before the victim snapshot and the registered performance events gave -762.8 ps, on the path from the A2 line address through the live read of the victim stage, the merge decision and the merged-ops counter.
-
-The flat run (``make synth``) of that earlier RTL finished after 2 hours 55 minutes of abc and shows how much the unit boundaries cost. It gave -20.3 ps worst setup slack at WC and -217.8 ps total (402,953 cells, 47,264 flops, 58,039.8 um2). Its register-to-register paths all pass, the worst with 18.9 ps from the directory state to the tracker's pass register. Its only failing endpoints are 22 bits of ``u_csr.overflow_q`` (``ERRLOG_OVERFLOW``), on a path from ``psel_i`` with its 30 % input delay through the error log clear into the saturating counter (32 cells). The changes since then did not touch that path. The flat run of the current RTL was not finished when this note was written.
+     - 23,852
+     - 765
+     - 2,420.6
 
 Before the pipelining
 ---------------------
@@ -634,6 +710,56 @@ The units cover the block as follows, with the cell counts of the hierarchical r
 
 About 44,000 cells, a tenth of the block, are in no unit run. ``fill_stage`` is above the 40,000 cells of a unit run and has no reduced build.
 
+The tracker cannot pass its unit run as it stands. Its unit synthesis (``syn/synth.sh build/synth-tracker DESIGN_NAME=zam_tracker``) gives -892.4 ps at WC, on the path from the ``dir.state`` input through the issue pick and the chain lookup to the ``merge.read_group`` output. Inside the block that path runs from a directory flop to a combiner flop and passes, but the unit run puts 30 % of the cycle on each end and leaves 40 % for logic that takes about 75 %.
+
+Several sub-units have more ports than the die of a 40 % run can place. The pin placer needs about 10 positions per um of die perimeter, so such a unit is listed at a lower utilization, which gives a larger die with the same cells. The port counts below were read with Yosys from the RTL of each module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 20 35
+
+   * - Unit
+     - Ports (bits)
+     - Utilization
+     - State
+   * - ``recall``
+     - 8,715
+     - 40
+     - not run at a lower setting
+   * - ``fill_wb_lanes``
+     - 6,655
+     - 7
+     - stopped at pin placement at 40 % (needed 638.9 um of perimeter, had 274.4 um)
+   * - ``lb_rmw``
+     - 6,631
+     - 40
+     - not run at a lower setting
+   * - ``fill_victim``
+     - 6,179
+     - 12
+     - stopped at pin placement at 40 % (needed 593.2 um, had 346.6 um)
+   * - ``lb_directory``
+     - 5,933
+     - 40
+     - not run at a lower setting
+   * - ``fill_wb_stage``
+     - 5,915
+     - 40
+     - not run at a lower setting
+   * - ``fill_mshr``
+     - 5,465
+     - 40
+     - not run at a lower setting
+   * - ``lb_bank_sched``
+     - 5,030
+     - 8
+     - stopped at pin placement at 40 %, not run at 8 %
+
+Hold repair
+-----------
+
+The first complete runs of ``zam_barrier`` and ``zam_response`` met every limit but hold at BC, by -1.3 ps and -9.0 ps, after repair had cleared hold through global routing. The detailed route adds wire and coupling that the estimate after global routing lacks. ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps, so the repair after the clock tree and after global routing leaves 20 ps of hold slack. The second run of ``zam_barrier`` with it passes with 13.0 ps at BC. ``zam_fp_alu``, ``zam_int_alu``, ``zam_csr``, ``zam_lb_wake`` and ``zam_ingress`` passed before the margin was set and were not run again.
+
 ``make pnr`` runs ``syn/pnr.sh build/pnr`` over the whole list, ``PNR_JOBS`` units at once (default one) with ``NUM_CORES`` threads each, and ``UNITS`` restricts it to some units (``make pnr UNITS=barrier``, which calls ``syn/pnr.sh build/pnr barrier``). For each unit the script runs the ORFS ``finish`` target, reads the routed database back with ``syn/pnr_report.tcl`` and the SPEF of the route, and fails the run when:
 
 - a signal or clock net with two or more pins has no wire,
@@ -646,7 +772,7 @@ The figures of every unit go to ``pnr_report.txt`` in the work folder, and the w
 Results
 -------
 
-Only units whose run has finished are in this table. Each row is one unit run alone with ``NUM_CORES=2`` (``syn/pnr.sh <folder> <unit>``, which ``make pnr UNITS=<unit>`` calls).
+Only units whose run has finished and passed are in this table. Each row is one unit run (``syn/pnr.sh <folder> <unit>``, which ``make pnr UNITS=<unit>`` calls) with two or three threads.
 
 .. list-table::
    :header-rows: 1
@@ -697,54 +823,67 @@ Only units whose run has finished are in this table. Each row is one unit run al
      - 791.3
      - 37.5
      - ``make pnr UNITS=csr``
+   * - ``zam_ingress``
+     - 27,093
+     - 0
+     - 0
+     - 488.8
+     - 24.6
+     - 780.5
+     - 39.9
+     - ``make pnr UNITS=ingress``
+   * - ``zam_barrier``
+     - 33,955
+     - 0
+     - 0
+     - 234.2
+     - 47.8
+     - 720.6
+     - 13.0
+     - ``make pnr UNITS=barrier``
 
 As in the synthesis unit runs, every port of a unit carries the 30 % input or output delay of the SDC, so a path from port to port keeps 40 % of the cycle less the setup uncertainty. Inside ``zam_top`` most of these ports are registers.
 
 ``zam_int_alu`` has no register, and every path runs from an input port to an output port. Its first layout missed setup at WC by 57.3 ps (15,475 cells). The worst path started at ``size_i`` and passed the lane mask decode, the operand mask, a 64-bit carry-select add and the final select. The ALU now clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add. Bytes below the lane add zero, so no carry enters the lane, and bytes above it are restored by the final select as before. A unit synthesis (``syn/synth.sh build/synth-int DESIGN_NAME=zam_int_alu``) gave 106.8 ps of slack before placement against 26.9 ps, and the layout above passes with 6.5 ps. Its worst path now runs from ``near_i`` to ``new_o``.
 
-Runs that did not finish
-------------------------
+Runs that did not pass
+----------------------
 
-The layouts shared eight cores and 23 GB with the test, proof and synthesis runs of the same work, so the detailed router took 10 to 60 minutes a pass. The runs below were stopped before they finished, or were stopped by the machine, and their figures are not sign-off figures. Slack is the worst over both corners after global routing, from the flow's metrics, with estimated parasitics.
+The layouts shared eight cores and 23 GB with the test, proof and synthesis runs of the same work. A run that was stopped has no sign-off figure.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 34 10 10 20
+   :widths: 18 42 40
 
    * - Unit
-     - Cells
-     - Last step reached
-     - Setup slack (ps)
-     - Hold slack (ps)
-     - Note
-   * - ``zam_response``
-     - 20,724
-     - detailed routing, first pass left 5,186 violations, stopped by the kernel's out-of-memory killer at 5.8 GB in the second pass
-     - 407.0
-     - 2.6
-     - run with one clock tree (Hold after the clock tree)
-   * - ``zam_watch_table``
-     - 18,072
-     - detailed routing, pin access before the first pass
-     - 11.6
-     - 12.6
-     - stopped for time
+     - Run
+     - Result
    * - ``zam_barrier``
-     - 13,625
-     - detailed routing, first pass at 30 % with 837 violations
-     - 258.3
-     - 7.3
-     - stopped for time. An earlier run of the same RTL reached 1,406 violations at 80 % of the second pass.
-   * - ``zam_ingress``
-     - 11,864
-     - detailed routing, first pass at 60 % with 697 violations
-     - 428.8
-     - 9.4
-     - stopped for time
+     - first, before the hold margin
+     - complete, 33,922 cells, no unrouted net or router DRC, setup 228.5 ps (WC) and 718.9 ps (BC), hold 19.6 ps (WC) and -1.3 ps (BC), so failed on hold at BC. The second run passes (Results).
+   * - ``zam_response``
+     - first, before the hold margin
+     - complete, 47,692 cells, no unrouted net or router DRC, setup 424.5 ps (WC) and 645.6 ps (BC), hold 26.6 ps (WC) and -9.0 ps (BC), so failed on hold at BC
+   * - ``zam_response``
+     - second, with the hold margin
+     - stopped for time in global routing
+   * - ``zam_watch_table``
+     - first, before the hold margin
+     - stopped by the kernel's out-of-memory killer at 5.3 GB in the first pass of the detailed router (731 violations at 50 %), while three other layouts and two syntheses ran
+   * - ``zam_watch_table``
+     - second, with the hold margin
+     - stopped for time in global routing
+   * - ``zam_recall_engine``
+     - first
+     - stopped in the floorplan to start again with the hold margin, not run since
+   * - ``fill_victim``, ``fill_wb_lanes``
+     - first, at 40 %
+     - stopped in pin placement (see the port table above)
+   * - ``fill_victim``
+     - second, at 12 %
+     - stopped for time in global placement
 
-``zam_barrier``, ``zam_ingress``, ``zam_watch_table`` and the first ``zam_response`` run were started before the clock tree setting below, so their macros had a tree of their own. Units without register file macros have one clock tree either way. ``zam_watch_table`` ran on the RTL before watch entries were held until their wake is accepted (Design review, row 20), which added 29 cells to the unit.
-
-``zam_recall_engine``, ``zam_combiner``, ``zam_tracker`` and every sub-unit of the line buffer and the fill engine except ``lb_wake`` have not been run. A start of ``lb_bank_sched`` at 40 % utilization stopped in pin placement, because its 5,030 ports need a die perimeter of 482.9 um and the die had 237.7 um. Its utilization in the list is now 8 %, which gives about 530 um, and it has not been run at that setting. Other sub-units with wide ports may need the same.
+``zam_combiner``, ``zam_tracker`` and every sub-unit of the line buffer and the fill engine except ``lb_wake`` and the pin-limited starts above have not been run.
 
 Hold after the clock tree
 -------------------------
@@ -785,9 +924,9 @@ We tried two settings of the clock tree, both in ``CTS_ARGS`` of ``syn/config.mk
 #. ``-delay_buffer_derate 0`` should leave out the delay buffers. The clock tree step still reported four delay buffers (CTS-0036), so the option has no effect in the installed OpenROAD, and we stopped that run after the tree was built.
 #. ``-no_insertion_delay`` clocks the macros and the flops from one tree, without the delay buffers. Before repair the worst hold slack was -158.8 ps at WC and -122.8 ps at BC, and the hold TNS was -66.5 ns at WC and -28.2 ns at BC. ``repair_timing`` then removed every hold violation with 2,730 buffers, and the run went on to routing.
 
-After global routing, with estimated parasitics, the worst setup slack was 407.0 ps and the worst hold slack 2.6 ps, and the repair after global routing found nothing to fix. The first pass of the detailed router left 5,186 violations. In the second pass the kernel's out-of-memory killer stopped the router at 5.8 GB, when the machine was shared with other layouts, so ``syn/pnr.sh`` printed ``response: flow failed`` and ``zam_response`` has no sign-off figure yet. Whether the change meets hold after the detailed route is therefore still open.
+After global routing, with estimated parasitics, the worst setup slack was 407.0 ps and the worst hold slack 2.6 ps, and the repair after global routing found nothing to fix. The first pass of the detailed router left 5,186 violations. In the second pass the kernel's out-of-memory killer stopped the router at 5.8 GB, when the machine was shared with other layouts, so ``syn/pnr.sh`` printed ``response: flow failed``. A later run with the same setting went to the end and missed hold at BC by 9.0 ps after the detailed route (Runs that did not pass), which led to the hold margin (Hold repair).
 
-Every unit gets the setting, but none of the other units with register file macros (``zam_barrier``, ``zam_watch_table``, ``zam_combiner``, ``zam_tracker`` and ``zam_lb_bank_array``) has been run with it yet.
+Every unit gets the setting. Of the other units with register file macros, ``zam_barrier`` has passed with it, and ``zam_watch_table``, ``zam_combiner``, ``zam_tracker`` and ``zam_lb_bank_array`` have no finished run with it.
 
 Not run
 =======
@@ -847,11 +986,12 @@ Reset from X
 Results
 -------
 
-We ran both checks on two netlists, each named with ``GATE_NETLIST`` and built in its own ``BUILD`` folder:
+We ran both checks on four netlists, each named with ``GATE_NETLIST`` and built in its own ``BUILD`` folder:
 
+- the flat netlist of ``make synth`` of the shipped RTL (405,573 cells and 47,685 flops as the synthesis report counts them, the 28 macros included),
 - the flat netlist of ``make synth`` of the RTL before the two-set victim snapshot, the registered performance events and the drain priority of the watch table (402,925 standard cells, 47,236 of them flops, and 28 macros),
 - the hierarchical netlist of ``make synth-hier`` of the RTL before the plain add of the integer ALU and before watch entries were held until their wake is accepted (435,932 standard cells, 48,067 of them flops, and 28 macros),
-- the hierarchical netlist of ``make synth-hier`` of the current RTL (436,343 cells and 48,126 flops as the synthesis report counts them, the 28 macros included).
+- the hierarchical netlist of ``make synth-hier`` of the RTL before the victim-choice change (436,343 cells and 48,126 flops as the synthesis report counts them, the 28 macros included).
 
 For the hierarchical netlist the commands were ``make gatesim GATE_NETLIST=<netlist> BUILD=build/gh``, ``make gatesim GATE_NETLIST=<netlist> GATE_TEST=perf_counters BUILD=build/gh-perf`` and ``make gate-x GATE_NETLIST=<netlist> BUILD=build/gx``, and for the flat one the same with ``BUILD=build/gf``, ``BUILD=build/gf-perf`` and ``BUILD=build/gfx``. Times are wall-clock on a shared machine under heavy load, where the replay ran at one to two cycles a second, and the memory is that of the largest process.
 
@@ -863,6 +1003,14 @@ For the hierarchical netlist the commands were ``make gatesim GATE_NETLIST=<netl
      - Target
      - Result
      - Figures
+   * - flat, shipped RTL
+     - ``make gate-x``
+     - pass
+     - Both resets, 14 control outputs known over 33 cycles. 3 min 27 s.
+   * - flat, shipped RTL
+     - ``make gatesim``
+     - pass
+     - ``directed_int``, 240 operations in 578 cycles, checked against the reference model, no unknown output. 4 min 41 s.
    * - flat
      - ``make gate-x``
      - pass
@@ -875,33 +1023,33 @@ For the hierarchical netlist the commands were ``make gatesim GATE_NETLIST=<netl
      - ``make gatesim GATE_TEST=perf_counters``
      - pass
      - 2,816 operations with 87 recalls, 97 wakes and 22 barrier releases in 3,579 cycles, checked against the reference model, no unknown output. 50 min 7 s and 4.0 GB.
-   * - hierarchical, current RTL
+   * - hierarchical, RTL before the forward register reset
      - ``make gate-x``
      - pass
      - Both resets, 14 control outputs known over 33 cycles. 3 min 32 s and 4.4 GB.
-   * - hierarchical, current RTL
+   * - hierarchical, RTL before the forward register reset
      - ``make gatesim``
      - pass
      - ``directed_int``, 240 operations in 578 cycles, checked against the reference model, no unknown output. 7 min 51 s and 4.4 GB.
-   * - hierarchical, earlier RTL
+   * - hierarchical, RTL before the integer ALU change
      - ``make gate-x``
      - pass
      - Both resets, 14 control outputs known over 33 cycles. 9 min 9 s and 4.4 GB.
-   * - hierarchical, earlier RTL
+   * - hierarchical, RTL before the integer ALU change
      - ``make gatesim``
      - fail
      - ``directed_int``, all 578 cycles replayed, ``irq_o`` X from cycle 69. The testbench found no mismatch before cycle 69. 15 min 12 s and 4.4 GB.
-   * - hierarchical, earlier RTL
+   * - hierarchical, RTL before the integer ALU change
      - ``make gatesim GATE_TEST=perf_counters``
      - fail
      - The replay reached the one-hour limit of a step (``ZAM_GATE_TIMEOUT``, 3,600 s). Its output trace holds 2,639 of the 3,579 cycles, with no unknown output. The checked run did not start. 70 min 26 s and 4.4 GB.
 
-The runs on the current RTL's netlist used ``BUILD`` folders of their own and were made later, on a less loaded machine. For the earlier netlists the inputs were recorded on the RTL of that time. Against the flat netlist of the earlier RTL the testbench drove exactly the recorded inputs in both tests and the checks accepted every output, so the RTL changes since that netlist do not show in these two tests.
+The two runs on the flat netlist of the shipped RTL read the netlist of ``make synth`` through ``GATE_NETLIST`` on a machine that also ran layouts and the CI targets. The rows below them are from earlier RTL. The hierarchical runs used ``BUILD`` folders of their own. For the earlier netlists the inputs were recorded on the RTL of that time. Against the flat netlist of the earlier RTL the testbench drove exactly the recorded inputs in both tests and the checks accepted every output, so the RTL changes since that netlist do not show in these two tests.
 
 Unknown interrupt on the earlier hierarchical netlist
 -----------------------------------------------------
 
-The hierarchical netlist of the current RTL maps the new integer ALU add differently and passes ``make gatesim``, but the register below still has no reset, so another mapping can show the same X. The bench binds the hierarchical netlist correctly. The word that the first pass of ``directed_int`` reads from bank 0 comes back exactly as the fill wrote it, and ``make gate-x`` passes. The X comes from the design and is made visible by the mapping of ``zam_int_alu``. We followed it back in a value dump of the replay, with cycles counted from 1 at the first recorded input.
+The hierarchical netlist of the RTL before the forward register reset maps the new integer ALU add differently and passes ``make gatesim``, but the register below had no reset then, so another mapping could show the same X. The bench binds the hierarchical netlist correctly. The word that the first pass of ``directed_int`` reads from bank 0 comes back exactly as the fill wrote it, and ``make gate-x`` passes. The X comes from the design and is made visible by the mapping of ``zam_int_alu``. We followed it back in a value dump of the replay, with cycles counted from 1 at the first recorded input.
 
 #. The first pass of the test adds 0xFF to byte 0 of word 0 in line slot 8. It reads bank 0 in cycle 44 and gets the filled word 0x4449149D01013F26 with known check bits.
 #. In its execute stage (cycle 46) ``zam_int_alu`` takes the old value from the bank, with ``far_sel_i`` at 01 and ``near_low_i`` and ``near_high_i`` at 00. Its ``near_i`` input is ``new_q[ZAM_STAGE_EXEC+1]`` of ``zam_lb_rmw``, a pipeline register without reset that is still X, because no pass has gone through the execute stage yet. The new value must be 0x4449149D01013F25, but bit 63 of ``new_o`` is X.
@@ -910,4 +1058,4 @@ The hierarchical netlist of the current RTL maps the new integer ALU add differe
 
 In the netlist of ``zam_int_alu``, ``new_o[63]`` is an OR of three terms, and one of them is ``(n | a) & ~(n & b)``, where ``n`` depends on ``near_i`` and ``a`` is 0 and ``b`` is 1 in this cycle. That term is 0 for either value of ``n``, but a simulator gives X for it when ``n`` is X. We simulated the netlist module of ``zam_int_alu`` on its own with the inputs of cycle 46. With ``near_i`` at X, bit 63 is X. With ``near_i`` at all zeros, all ones and 1,000 random values the result is 0x4449149D01013F25 every time. The silicon would therefore compute the right value, and the X is gate-level pessimism on an unreset register. The flat netlist maps the same ``zam_int_alu`` and ``zam_lb_rmw`` RTL differently and has no unknown output in this test.
 
-We do not remove the X in the bench with forced nets, initial values or other cell models, because a real reset fault would be hidden the same way. ``make gatesim`` will fail on netlists with this structure until the RTL keeps an unselected ``near_i`` from reaching the ALU logic, either by gating it with its selects or by giving ``new_q[ZAM_STAGE_EXEC+1]`` a known value whenever no pass is in the stage. Both touch the forwarding loop of the execute stage, so its timing must be checked again.
+We do not remove the X in the bench with forced nets, initial values or other cell models, because a real reset fault would be hidden the same way. We reset the register. ``new_q[ZAM_STAGE_EXEC+1]`` is now cleared at reset and loaded only when a pass is in the execute stage, so it holds a known value from reset on and ``near_i`` is never X, whatever the mapping. The forwarding loop gained the load select in front of the register, and the flat run of the block still passes (Whole block). Gating ``near_i`` with its selects was not chosen, because it would add logic inside the loop.

@@ -50,7 +50,7 @@ The specification is in `doc/interface.rst`, the design in `doc/architecture.rst
 
 ## Status
 
-Every unit of the block is in the RTL and runs at the top level. The block is not released yet, because the unit layouts are not complete (Known issues).
+Every unit of the block is in the RTL and runs at the top level, and the flat synthesis of the whole block meets the clock. The block is not released yet, because the unit layouts are not complete and about a tenth of the block is in no layout run (Known issues).
 
 | Unit | RTL | Own test |
 |---|---|---|
@@ -104,16 +104,16 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall, acceptance to last write-back beat | 48 cycles | 16 at most over 16 recalls | `recall_latency` |
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
-| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | missed: worst setup slack -114.0 ps at WC, total -28,943.3 ps, 1,082 failing endpoints (436,343 cells, 48,126 flops, 61,490.7 um2) in the hierarchical run; the flat run of the RTL before the victim snapshot gave -20.3 ps; -644.6 ps before the pipelining (flat) | `make synth-hier`, `make synth` |
+| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 20.2 ps at WC, no failing endpoint (405,573 cells, 47,685 flops, 58,283.0 um2) in the flat run; -245.7 ps on the RTL before the victim-choice and error-log changes; the hierarchical run, which keeps the unit boundaries, still misses (-73.4 ps) | `make synth`, `make synth-hier` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % and branches 99.9 % in total, every unit at 98.4 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic (two slots, five entries) and all 18 fill engine runs, so the fill ReadUnique property (once per miss, never for a held, filling or pending-write-back line) rests on proved helpers; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 32 of 32 rows killed in a clean `.ci/run`, none waived (M24 now killed by the fill engine write-back cases); 6 earlier rows left the table as their lines were rewritten | `make mutants` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 4 of the 21 listed units pass, 4 were stopped before the end and 13 have not been run | `make pnr` |
-| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` passes on the hierarchical netlist of the current RTL, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 6 of the 21 listed units pass, 2 failed hold at BC by a few ps before the hold margin (one passes on its second run), 2 runs were stopped for time, and 11 units have no finished run | `make pnr` |
+| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` passes on the flat netlist of the shipped RTL, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 2,841,528 states), with the pipeline model ordering a victim choice in a recall's acceptance cycle ahead of the recall, as the RTL does. `make synth` gives pre-placement figures only (ideal clock, no wires), described in Synthesis.
 
-`make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells the flow routes in reasonable time. The line buffer and the fill engine are listed as their sub-units, and about a tenth of the block (the logic of `zam_top` and of `zam_fill_engine` outside their units) is in no run (Synthesis, section Layout). Each unit's ports get the same 30 % maximum and 5 % minimum delays as the block's, so a unit run is stricter than the unit inside the block. These units have been placed and routed, each run alone (`make pnr UNITS=<unit>`), and pass every limit:
+`make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells the flow routes in reasonable time. The line buffer and the fill engine are listed as their sub-units, and about a tenth of the block (the logic of `zam_top` and of `zam_fill_engine` outside their units) is in no run (Synthesis, section Layout). Each unit's ports get the same 30 % maximum and 5 % minimum delays as the block's, so a unit run is stricter than the unit inside the block. These units have been placed and routed (`make pnr UNITS=<unit>`) and pass every limit:
 
 | Unit | Cells after layout | Unrouted nets | Router DRC | Setup slack WC (ps) | Hold slack WC (ps) | Setup slack BC (ps) | Hold slack BC (ps) |
 |---|---|---|---|---|---|---|---|
@@ -121,14 +121,18 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 | `zam_int_alu` | 15,929 | 0 | 0 | 6.5 | 301.5 | 443.7 | 255.5 |
 | `zam_csr` | 14,452 | 0 | 0 | 398.4 | 18.5 | 791.3 | 37.5 |
 | `zam_lb_wake` | 9,544 | 0 | 0 | 56.7 | 27.1 | 489.3 | 40.3 |
+| `zam_ingress` | 27,093 | 0 | 0 | 488.8 | 24.6 | 780.5 | 39.9 |
+| `zam_barrier` | 33,955 | 0 | 0 | 234.2 | 47.8 | 720.6 | 13.0 |
 
 `zam_int_alu` has no register, so every path of its unit run goes from an input port to an output port and keeps 40 % of the cycle after both port budgets. Its first layout missed setup at WC by 57.3 ps. The ALU now clears the addend only below the lane and adds with one plain 64-bit add, which gave 106.8 ps at synthesis against 26.9 ps and passes after layout.
 
 ## Known issues
 
-- The clock target is missed. In the hierarchical run of the whole block (`make synth-hier`) the worst setup slack at WC is -114.0 ps, and all 1,082 failing endpoints are chain registers of the tracker (`chain_head_o`, `members_q`, `next_q`, `tail_q`, `fp_q`, `chain_valid_o`). Every failing path starts at the registered `advance` of the victim stage, which selects one of the two set snapshots ahead of the victim choice, the link in A2, the merge decision and the chain write (48 cells). Choosing in both snapshots and selecting the result last would shorten it. The flat run (`make synth`), which is the measure, takes about three hours here and was started but not finished on this RTL. On the RTL just before the victim snapshot it gave -20.3 ps (-762.8 ps in the hierarchical run of that RTL), with every register-to-register path passing and 22 failing endpoints, 22 bits of the `ERRLOG_OVERFLOW` counter on a path from `psel_i` (30 % input delay) through the error log clear into the saturating add. That path did not change since. These are the best figures after two pipelining changes (-644.6 ps flat before them).
-- A way released by a recall drain in the cycle its set is registered for victim choice is offered one cycle late, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (design review row 19). A way freed by its last pass or by a completed fill is offered at once.
+- The clock margin before placement is small. The flat run of the shipped RTL meets 450 MHz with 20.2 ps, and its four worst paths run from the directory state through the tracker's issue pick and chain lookup into `ready_q`, `chain_head_o`, `gap_q` and the pass register (20.2 to 73.2 ps, 43 to 45 levels). abc's mapping of such paths moves by more than that between runs: a run with per-slot chain flags in the tracker gave -122.9 ps, and in it the watch table's `read_reason_q` path, whose RTL did not change, went from 174.9 ps to -68.6 ps. The per-slot flags were taken out again. The hierarchical run (`make synth-hier`), which keeps the unit boundaries, still fails on the same tracker paths (-73.4 ps on the RTL before the error log change), and no path was restructured for the wire that layout will add (Synthesis, section Margin for layout).
+- A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (design review rows 19 and 22).
 - `make formal` proves the barrier, recall, watch-table, tracker order and fill engine properties. The tracker order proof runs the full-size unit with pushes to two fixed slots and five entries only, because no proof with free traffic finished. The fill engine proof runs as 18 runs of one harness, split so that none takes more than about three minutes, and the helper invariants of the fill proof have no concurrent twins in the fill engine checker yet.
-- Layout (`make pnr`) is not complete, so `make pnr` on the whole list fails. Four units pass (table above). Four runs were stopped before the end, with these worst slacks after global routing (estimated parasitics, setup / hold): `zam_response` 407.0 / 2.6 ps, stopped by the kernel's out-of-memory killer in the second pass of the detailed router; `zam_watch_table` 11.6 / 12.6 ps, `zam_barrier` 258.3 / 7.3 ps and `zam_ingress` 428.8 / 9.4 ps, stopped in detailed routing for time. `zam_recall_engine`, `zam_combiner`, `zam_tracker` and every sub-unit of the line buffer and the fill engine except `lb_wake` have not been run, and `fill_stage` (52,702 cells) is above the size of a unit run. A start of `lb_bank_sched` stopped in pin placement because its 5,030 ports need a larger die, so its utilization in the list is now 8 %, not yet run. The first run of `zam_response` failed hold after the clock tree, because the flow balanced a separate tree for the register file macros with delay buffers. One tree for macros and flops (`-no_insertion_delay` in `CTS_ARGS`) cleared every hold violation through global routing, but no run with it has finished, and `zam_barrier` and `zam_watch_table` were run before that setting.
-- `make gatesim` (a top-level test replayed into the netlist in Icarus and checked against the reference model) and `make gate-x` (reset from X in Icarus, every control output known) pass on the hierarchical netlist of the current RTL (`make synth-hier`) with `directed_int`. The flat netlist of the current RTL was not finished, so the checks ran on a hierarchical netlist, and the longer `perf_counters` test has passed only on the flat netlist of an earlier RTL. On the hierarchical netlist of the RTL before the integer ALU change, `make gatesim` stopped with `irq_o` unknown: the RMW register `new_q[ZAM_STAGE_EXEC+1]` has no reset, and that netlist combined its X with its own complement, so an X bit reached bank 0 in simulation (Synthesis, section Gate-level checks). The current netlist maps the ALU differently, but the register still has no reset.
-- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 60 minutes on two dedicated cores. A clean `.ci/run` of this tree took 25 minutes on eight cores with 100 minutes of CPU time, about 50 minutes on two dedicated cores. Most of the rest is the seven fill engine mutant rows, each of which rebuilds a large bench, the top-level and fill engine test scripts, and the 22 proofs (Verification, section CI run time).
+- Layout (`make pnr`) is not complete, so `make pnr` on the whole list fails, and the block is not released. Six units pass (table above). `zam_barrier` and `zam_response` first failed hold at BC by 1.3 ps and 9.0 ps after the detailed route, and the flow now repairs hold to a 20 ps margin, with which `zam_barrier` passes. The second run of `zam_response` and of `zam_watch_table` (whose first run was stopped by the out-of-memory killer) were stopped for time. `fill_victim`, `fill_wb_lanes` and `lb_bank_sched` need a low utilization for their pins (12, 7 and 8 %), and `recall`, `lb_rmw`, `lb_directory`, `fill_wb_stage` and `fill_mshr` have 5,400 to 8,700 ports and will need the same. `zam_recall_engine`, `zam_combiner` and every sub-unit of the line buffer and the fill engine except `lb_wake` have no finished run (Synthesis, section Layout).
+- About a tenth of the block is in no layout run: the poisoned-fill report queues and the 128-way tag select that finds their line address in `zam_top` (23,852 cells in the hierarchical run), and the selects of `zam_fill_engine` between its sub-units (about 19,900 cells). `fill_stage` (52,702 cells) is above the size of a unit run and has no reduced build.
+- The tracker cannot pass a unit layout as it stands: its unit synthesis gives -892.4 ps on the path from the `dir.state` input through the issue pick and chain lookup to `merge.read_group`, because the unit run gives each end 30 % of the cycle. Inside the block that path runs between two flops and passes.
+- `make gatesim` has run only `directed_int` on the netlist of the shipped RTL. The longer `perf_counters` test has passed only on the flat netlist of an earlier RTL.
+- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 60 minutes on two dedicated cores. A clean `.ci/run` of the earlier tree took 25 minutes on eight cores with 100 minutes of CPU time, about 50 minutes on two dedicated cores. Most of the rest is the seven fill engine mutant rows, each of which rebuilds a large bench, the top-level and fill engine test scripts, and the 22 proofs (Verification, section CI run time).
