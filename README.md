@@ -105,9 +105,9 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 20.2 ps at WC, no failing endpoint (405,573 cells, 47,685 flops, 58,283.0 um2) in the flat run; -245.7 ps on the RTL before the victim-choice and error-log changes; the hierarchical run, which keeps the unit boundaries, still misses (-73.4 ps) | `make synth`, `make synth-hier` |
-| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % and branches 99.9 % in total, every unit at 98.4 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
+| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,086 of 2,086) and branches 99.9 % (973 of 974) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic (two slots, five entries) and all 18 fill engine runs, so the fill ReadUnique property (once per miss, never for a held, filling or pending-write-back line) rests on proved helpers; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
-| mutants | every row killed | 32 of 32 rows killed in a clean `.ci/run`, none waived (M24 now killed by the fill engine write-back cases); 6 earlier rows left the table as their lines were rewritten | `make mutants` |
+| mutants | every row killed | 32 of 32 rows killed in a clean `.ci/run`, none waived; 6 earlier rows left the table as their lines were rewritten | `make mutants` |
 | layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 6 of the 21 listed units pass, `zam_response` failed hold at BC by 9.0 ps on its only finished run (before the hold margin), and 14 units have no finished run | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` passes on the flat netlist of the shipped RTL, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
@@ -135,4 +135,4 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 - About a tenth of the block is in no layout run: the poisoned-fill report queues and the 128-way tag select that finds their line address in `zam_top` (23,852 cells in the hierarchical run), and the selects of `zam_fill_engine` between its sub-units (about 19,900 cells). `fill_stage` (52,702 cells) is above the size of a unit run and has no reduced build.
 - The tracker cannot pass a unit layout as it stands: its unit synthesis gives -892.4 ps on the path from the `dir.state` input through the issue pick and chain lookup to `merge.read_group`, because the unit run gives each end 30 % of the cycle. Inside the block that path runs between two flops and passes.
 - `make gatesim` has run only `directed_int` on the netlist of the shipped RTL. The longer `perf_counters` test has passed only on the flat netlist of an earlier RTL.
-- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 60 minutes on two dedicated cores. A clean `.ci/run` of the earlier tree took 25 minutes on eight cores with 100 minutes of CPU time, about 50 minutes on two dedicated cores. Most of the rest is the seven fill engine mutant rows, each of which rebuilds a large bench, the top-level and fill engine test scripts, and the 22 proofs (Verification, section CI run time).
+- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 60 minutes on two dedicated cores. A clean `.ci/run` of an earlier tree took 25 minutes on eight cores with 100 minutes of CPU time, about 50 minutes on two dedicated cores, and one of this tree, from a fresh clone with an empty HOME, took 25 minutes on eight cores that also ran two layouts and two syntheses. Most of the rest is the seven fill engine mutant rows, each of which rebuilds a large bench, the top-level and fill engine test scripts, and the 22 proofs (Verification, section CI run time).
