@@ -154,7 +154,7 @@ The top-level rows now name the test that catches them instead of the whole list
 CI run time
 ===========
 
-``make ci`` must run in about 30 minutes on two cores, and it does not yet. We now estimate about 60 minutes on two dedicated cores, against 73 minutes for the tree before the changes below. The estimate was 54 minutes before the fill engine proof was split into 18 runs that all finish, which added about six minutes to ``formal``. A clean run of ``.ci/run`` of the current tree took 25 minutes of wall time on eight cores with little other load and 100 minutes of CPU time (user and system), which is about 50 minutes on two dedicated cores.
+``make ci`` must run in about 30 minutes on two cores, and it does not yet. We now estimate about 60 minutes on two dedicated cores, against 73 minutes for the tree before the changes below. The estimate was 54 minutes before the fill engine proof was split into 18 runs that all finish, which added about six minutes to ``formal``. A clean run of ``.ci/run`` of the tree before the victim-choice change took 25 minutes of wall time on eight cores with little other load and 100 minutes of CPU time (user and system), which is about 50 minutes on two dedicated cores. A clean run of the shipped tree, from a fresh clone with an empty HOME, also took 25 minutes, on eight cores that also ran two layouts and a synthesis.
 
 We timed each target with ``/usr/bin/time -v taskset -c 6,7 make <target>`` (``ZAM_TEST_JOBS=2``, ``MUTANT_JOBS=2``) on a copy of the tree before the changes and on the tree after them. ``dv/run_all.sh`` now records the CPU time of every test script it runs. The host was shared with layouts and synthesis runs, and its one-minute load average was 13 to 36 on eight cores throughout. Wall times are therefore well above what two dedicated cores would give. The estimate for two dedicated cores is the CPU time (user and system, every child process) divided by two. Per-script CPU times moved by about a tenth between runs on this host, and smaller differences below are noise.
 

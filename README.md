@@ -135,4 +135,4 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 - About a tenth of the block is in no layout run: the poisoned-fill report queues and the 128-way tag select that finds their line address in `zam_top` (23,852 cells in the hierarchical run), and the selects of `zam_fill_engine` between its sub-units (about 19,900 cells). `fill_stage` (52,702 cells) is above the size of a unit run and has no reduced build.
 - The tracker cannot pass a unit layout as it stands: its unit synthesis gives -892.4 ps on the path from the `dir.state` input through the issue pick and chain lookup to `merge.read_group`, because the unit run gives each end 30 % of the cycle. Inside the block that path runs between two flops and passes.
 - `make gatesim` has run only `directed_int` on the netlist of the shipped RTL. The longer `perf_counters` test has passed only on the flat netlist of an earlier RTL.
-- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 60 minutes on two dedicated cores. A clean `.ci/run` of an earlier tree took 25 minutes on eight cores with 100 minutes of CPU time, about 50 minutes on two dedicated cores, and one of this tree, from a fresh clone with an empty HOME, took 25 minutes on eight cores that also ran two layouts and two syntheses. Most of the rest is the seven fill engine mutant rows, each of which rebuilds a large bench, the top-level and fill engine test scripts, and the 22 proofs (Verification, section CI run time).
+- CI time on two cores is not under 30 minutes. From CPU times measured on a loaded machine, `make ci` is estimated at about 60 minutes on two dedicated cores. A clean `.ci/run` of an earlier tree took 25 minutes on eight cores with 100 minutes of CPU time, about 50 minutes on two dedicated cores, and one of this tree, from a fresh clone with an empty HOME, took 25 minutes on eight cores that also ran two layouts and a synthesis. Most of the rest is the seven fill engine mutant rows, each of which rebuilds a large bench, the top-level and fill engine test scripts, and the 22 proofs (Verification, section CI run time).
