@@ -288,65 +288,79 @@ These are the twenty worst register-to-register endpoints of the flat run of the
      - ``u_fill_engine.u_victim.choice``
      - ``u_combiner.u_merge.open_class_q``
 
-Six of them have less than 100 ps in some run: ranks 1 to 4 and 6 cross from the directory into the tracker, and rank 7 lies inside the watch table. The tracker paths run from a flop of another unit, so no unit layout times them as they are in the block, and the tracker's own unit run cannot pass its port budgets (Layout). The watch table's layout was stopped before the end (Layout). No path was restructured for layout margin in this round, because the only restructuring tried, the per-slot chain flags above, made the flat run worse.
+Six of them have less than 100 ps in some run: ranks 1 to 4 and 6 cross from the directory into the tracker, and rank 7 lies inside the watch table. The tracker paths run from a flop of another unit, so no unit layout times them as they are in the block, and the tracker's own unit run cannot pass its port budgets (Layout). The same paths are the worst of the hierarchical run (Per unit). The watch table's layout was stopped before the end (Layout). No path was restructured for layout margin in this round, because the only restructuring tried, the per-slot chain flags above, made the flat run worse.
 
 Per unit
 ~~~~~~~~
 
-``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. The table below is from a hierarchical run of the RTL before the error log change and the reset of the RMW forward register, which touch only ``u_csr`` and ``u_line_buffer``. That run gave -73.4 ps worst slack at WC and -11,570.1 ps total, with 327 failing endpoints, all from the directory state into ``u_issue/ready_q`` (-73.4 ps) and ``u_issue/gap_q`` (-59.5 ps) of the tracker. The paths from the victim stage into the tracker chain pass with 19.7 ps. The same run of the RTL before the victim-choice change gave -114.0 ps with 1,082 failing endpoints on those chain paths.
+``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. Its run of the shipped RTL took 29 minutes of synthesis and also meets the clock, with 2.4 ps worst setup slack at WC and no failing endpoint (436,931 cells, 48,158 flops, 61,557.8 um2). Its worst paths are the tracker issue paths of the flat run, from the directory state into ``u_issue/ready_q`` (2.4 ps) and ``u_issue/gap_q`` (10.8 ps), then the victim stage into the chain head (18.3 ps). A hierarchical run of the same RTL before the error log change and the forward register reset, which touch only ``u_csr`` and ``u_line_buffer``, gave -73.4 ps on the same two tracker paths with an unchanged tracker, another sign of how much the mapping of these paths moves. The hierarchical run of the RTL before the victim-choice change gave -114.0 ps, with 1,082 failing endpoints on the paths from ``advance_q`` into the chain.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 34 14 12 14 14
 
    * - Unit
      - Cells
      - Flops
      - Area (um2)
+     - Worst slack (ps)
    * - ``u_fill_engine``
      - 172,981
      - 14,626
      - 20,430.9
+     - 562.9
    * - ``u_line_buffer``
-     - 82,113
+     - 83,472
      - 10,820
-     - 15,278.7
+     - 15,363.6
+     - 273.3
    * - ``u_tracker``
-     - 37,510
+     - 37,687
      - 5,260
-     - 5,623.3
+     - 5,643.0
+     - 2.4
    * - ``u_recall_engine``
      - 31,079
      - 2,663
      - 3,562.6
+     - 879.1
    * - ``u_combiner``
      - 24,419
      - 3,806
      - 4,262.8
+     - 320.3
    * - ``u_watch_table``
-     - 17,629
+     - 17,688
      - 3,004
-     - 2,791.0
+     - 2,798.8
+     - 424.6
    * - ``u_response``
      - 16,852
      - 3,168
      - 3,015.2
+     - 1,126.9
    * - ``u_barrier``
      - 13,407
      - 1,506
      - 1,922.5
+     - 337.7
    * - ``u_ingress``
      - 10,321
      - 1,927
      - 1,443.9
+     - 565.9
    * - ``u_csr``
-     - 5,206
+     - 5,172
      - 612
-     - 700.7
+     - 693.7
+     - 483.7
    * - top level, reset register and poison queues
      - 23,852
      - 765
      - 2,420.6
+     - 471.0
+
+A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends.
 
 Before the pipelining
 ---------------------

@@ -104,7 +104,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall, acceptance to last write-back beat | 48 cycles | 16 at most over 16 recalls | `recall_latency` |
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
-| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 20.2 ps at WC, no failing endpoint (405,573 cells, 47,685 flops, 58,283.0 um2) in the flat run; -245.7 ps on the RTL before the victim-choice and error-log changes; the hierarchical run, which keeps the unit boundaries, still misses (-73.4 ps) | `make synth`, `make synth-hier` |
+| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 20.2 ps at WC, no failing endpoint (405,573 cells, 47,685 flops, 58,283.0 um2) in the flat run; -245.7 ps on the RTL before the victim-choice and error-log changes; the hierarchical run, which keeps the unit boundaries, meets it with 2.4 ps | `make synth`, `make synth-hier` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,086 of 2,086) and branches 99.9 % (973 of 974) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic (two slots, five entries) and all 18 fill engine runs, so the fill ReadUnique property (once per miss, never for a held, filling or pending-write-back line) rests on proved helpers; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 32 of 32 rows killed in a clean `.ci/run`, none waived; 6 earlier rows left the table as their lines were rewritten | `make mutants` |
@@ -128,7 +128,7 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 
 ## Known issues
 
-- The clock margin before placement is small. The flat run of the shipped RTL meets 450 MHz with 20.2 ps, and its four worst paths run from the directory state through the tracker's issue pick and chain lookup into `ready_q`, `chain_head_o`, `gap_q` and the pass register (20.2 to 73.2 ps, 43 to 45 levels). abc's mapping of such paths moves by more than that between runs: a run with per-slot chain flags in the tracker gave -122.9 ps, and in it the watch table's `read_reason_q` path, whose RTL did not change, went from 174.9 ps to -68.6 ps. The per-slot flags were taken out again. The hierarchical run (`make synth-hier`), which keeps the unit boundaries, still fails on the same tracker paths (-73.4 ps on the RTL before the error log change), and no path was restructured for the wire that layout will add (Synthesis, section Margin for layout).
+- The clock margin before placement is small. The flat run of the shipped RTL meets 450 MHz with 20.2 ps, and its four worst paths run from the directory state through the tracker's issue pick and chain lookup into `ready_q`, `chain_head_o`, `gap_q` and the pass register (20.2 to 73.2 ps, 43 to 45 levels). abc's mapping of such paths moves by more than that between runs: a run with per-slot chain flags in the tracker gave -122.9 ps, and in it the watch table's `read_reason_q` path, whose RTL did not change, went from 174.9 ps to -68.6 ps. The per-slot flags were taken out again. The hierarchical run (`make synth-hier`) of the shipped RTL meets the clock with 2.4 ps on the same tracker paths, while a run of the RTL before the error log change, with the same tracker, gave -73.4 ps there. No path was restructured for the wire that layout will add (Synthesis, section Margin for layout).
 - A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (design review rows 19 and 22).
 - `make formal` proves the barrier, recall, watch-table, tracker order and fill engine properties. The tracker order proof runs the full-size unit with pushes to two fixed slots and five entries only, because no proof with free traffic finished. The fill engine proof runs as 18 runs of one harness, split so that none takes more than about three minutes, and the helper invariants of the fill proof have no concurrent twins in the fill engine checker yet.
 - Layout (`make pnr`) is not complete, so `make pnr` on the whole list fails, and the block is not released. Six units pass (table above). `zam_barrier` and `zam_response` first failed hold at BC by 1.3 ps and 9.0 ps after the detailed route, and the flow now repairs hold to a 20 ps margin, with which `zam_barrier` passes. The second run of `zam_response` and of `zam_watch_table` (whose first run was stopped by the out-of-memory killer) were stopped for time. `fill_victim`, `fill_wb_lanes` and `lb_bank_sched` need a low utilization for their pins (12, 7 and 8 %), and `recall`, `lb_rmw`, `lb_directory`, `fill_wb_stage` and `fill_mshr` have 5,400 to 8,700 ports and will need the same. `zam_watch_table`, `zam_recall_engine`, `zam_combiner`, `zam_tracker` and every sub-unit of the line buffer and the fill engine except `lb_wake` have no finished run (Synthesis, section Layout).
