@@ -676,7 +676,7 @@ Layout
 
 The block is far past the 40,000 cells that the flow places and routes in one run, so layout runs unit by unit from ``syn/config.mk`` and ``syn/constraints.sdc``. ``syn/pnr_units.txt`` lists the units with their module, core utilization and, where a unit needs them, top parameters. ``zam_csr`` is given ``ERR_SOURCES=12,PERF_SOURCES=4``, the values ``zam_top`` uses. The line buffer and the fill engine are too large for one run, so the list names their sub-units instead, with the parameters they have inside the block.
 
-The units cover the block as follows, with the cell counts of the hierarchical run of the whole block (Whole block):
+The units cover the block as follows, with the cell counts of the hierarchical run of the shipped RTL (Whole block). The sub-unit counts of the line buffer and the fill engine, and the fill engine logic outside its sub-units, are from an earlier hierarchical run with the sub-units kept.
 
 .. list-table::
    :header-rows: 1
@@ -686,16 +686,16 @@ The units cover the block as follows, with the cell counts of the hierarchical r
      - Cells
      - Layout unit
    * - ``u_tracker``
-     - 37,437
+     - 37,687
      - ``tracker``
    * - ``u_recall_engine``
-     - 31,078
+     - 31,079
      - ``recall``
    * - ``u_combiner``
      - 24,419
      - ``combiner``
    * - ``u_watch_table``
-     - 17,669
+     - 17,688
      - ``watch_table``
    * - ``u_response``
      - 16,852
@@ -707,7 +707,7 @@ The units cover the block as follows, with the cell counts of the hierarchical r
      - 10,321
      - ``ingress``
    * - ``u_csr``
-     - 5,206
+     - 5,172
      - ``csr``
    * - ``u_line_buffer``: directory, RMW pipeline with both ALUs, bank scheduler, wake unit, bank array with its eight decoders and macros
      - 35,530, 27,400, 9,773, 3,428, 5,253
@@ -719,7 +719,7 @@ The units cover the block as follows, with the cell counts of the hierarchical r
      - 19,894
      - none
    * - logic of ``zam_top`` outside the units (reset register, poison report queues)
-     - 24,269
+     - 23,852
      - none
 
 About 44,000 cells, a tenth of the block, are in no unit run. ``fill_stage`` is above the 40,000 cells of a unit run and has no reduced build.
