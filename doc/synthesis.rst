@@ -886,7 +886,7 @@ The layouts shared eight cores and 23 GB with the test, proof and synthesis runs
      - stopped by the kernel's out-of-memory killer at 5.3 GB in the first pass of the detailed router (731 violations at 50 %), while three other layouts and two syntheses ran
    * - ``zam_watch_table``
      - second, with the hold margin
-     - stopped for time in global routing
+     - stopped for time in detailed routing (456 violations after the second pass)
    * - ``zam_recall_engine``
      - first
      - stopped in the floorplan to start again with the hold margin, not run since
@@ -895,7 +895,7 @@ The layouts shared eight cores and 23 GB with the test, proof and synthesis runs
      - stopped in pin placement (see the port table above)
    * - ``fill_victim``
      - second, at 12 %
-     - stopped for time in global placement
+     - stopped for time in detailed routing, after placement, clock tree and global routing had passed
 
 ``zam_combiner``, ``zam_tracker`` and every sub-unit of the line buffer and the fill engine except ``lb_wake`` and the pin-limited starts above have not been run.
 
