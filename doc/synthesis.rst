@@ -895,7 +895,7 @@ The layouts shared eight cores and 23 GB with the test, proof and synthesis runs
      - stopped in pin placement (see the port table above)
    * - ``fill_victim``
      - second, at 12 %
-     - stopped for time in detailed routing, after placement, clock tree and global routing had passed
+     - stopped for time in detailed routing
 
 ``zam_combiner``, ``zam_tracker`` and every sub-unit of the line buffer and the fill engine except ``lb_wake`` and the pin-limited starts above have not been run.
 
