@@ -772,7 +772,7 @@ Several sub-units have more ports than the die of a 40 % run can place. The pin 
 Hold repair
 -----------
 
-The first complete runs of ``zam_barrier`` and ``zam_response`` met every limit but hold at BC, by -1.3 ps and -9.0 ps, after repair had cleared hold through global routing. The detailed route adds wire and coupling that the estimate after global routing lacks. ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps, so the repair after the clock tree and after global routing leaves 20 ps of hold slack. The second run of ``zam_barrier`` with it passes with 13.0 ps at BC. ``zam_fp_alu``, ``zam_int_alu``, ``zam_csr``, ``zam_lb_wake`` and ``zam_ingress`` passed before the margin was set and were not run again.
+The first complete runs of ``zam_barrier`` and ``zam_response`` met every limit but hold at BC, by -1.3 ps and -9.0 ps, after repair had cleared hold through global routing. The detailed route adds wire and coupling that the estimate after global routing lacks. ``syn/config.mk`` now sets ``HOLD_SLACK_MARGIN`` to 20 ps, so the repair after the clock tree and after global routing leaves 20 ps of hold slack. The second runs of ``zam_barrier`` and ``zam_watch_table`` with it pass, with 13.0 ps and 40.9 ps of hold slack at BC. ``zam_fp_alu``, ``zam_int_alu``, ``zam_csr``, ``zam_lb_wake`` and ``zam_ingress`` passed before the margin was set and were not run again.
 
 ``make pnr`` runs ``syn/pnr.sh build/pnr`` over the whole list, ``PNR_JOBS`` units at once (default one) with ``NUM_CORES`` threads each, and ``UNITS`` restricts it to some units (``make pnr UNITS=barrier``, which calls ``syn/pnr.sh build/pnr barrier``). For each unit the script runs the ORFS ``finish`` target, reads the routed database back with ``syn/pnr_report.tcl`` and the SPEF of the route, and fails the run when:
 
@@ -855,6 +855,15 @@ Only units whose run has finished and passed are in this table. Each row is one 
      - 720.6
      - 13.0
      - ``make pnr UNITS=barrier``
+   * - ``zam_watch_table``
+     - 46,137
+     - 0
+     - 0
+     - 116.1
+     - 49.7
+     - 740.0
+     - 40.9
+     - ``make pnr UNITS=watch_table``
 
 As in the synthesis unit runs, every port of a unit carries the 30 % input or output delay of the SDC, so a path from port to port keeps 40 % of the cycle less the setup uncertainty. Inside ``zam_top`` most of these ports are registers.
 
@@ -886,7 +895,7 @@ The layouts shared eight cores and 23 GB with the test, proof and synthesis runs
      - stopped by the kernel's out-of-memory killer at 5.3 GB in the first pass of the detailed router (731 violations at 50 %), while three other layouts and two syntheses ran
    * - ``zam_watch_table``
      - second, with the hold margin
-     - stopped for time in detailed routing (456 violations after the second pass)
+     - passes (Results)
    * - ``zam_recall_engine``
      - first
      - stopped in the floorplan to start again with the hold margin, not run since
@@ -940,7 +949,7 @@ We tried two settings of the clock tree, both in ``CTS_ARGS`` of ``syn/config.mk
 
 After global routing, with estimated parasitics, the worst setup slack was 407.0 ps and the worst hold slack 2.6 ps, and the repair after global routing found nothing to fix. The first pass of the detailed router left 5,186 violations. In the second pass the kernel's out-of-memory killer stopped the router at 5.8 GB, when the machine was shared with other layouts, so ``syn/pnr.sh`` printed ``response: flow failed``. A later run with the same setting went to the end and missed hold at BC by 9.0 ps after the detailed route (Runs that did not pass), which led to the hold margin (Hold repair).
 
-Every unit gets the setting. Of the other units with register file macros, ``zam_barrier`` has passed with it, and ``zam_watch_table``, ``zam_combiner``, ``zam_tracker`` and ``zam_lb_bank_array`` have no finished run with it.
+Every unit gets the setting. Of the other units with register file macros, ``zam_barrier`` and ``zam_watch_table`` have passed with it, and ``zam_combiner``, ``zam_tracker`` and ``zam_lb_bank_array`` have no finished run with it.
 
 Not run
 =======

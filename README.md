@@ -108,7 +108,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,086 of 2,086) and branches 99.9 % (973 of 974) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic (two slots, five entries) and all 18 fill engine runs, so the fill ReadUnique property (once per miss, never for a held, filling or pending-write-back line) rests on proved helpers; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 32 of 32 rows killed in a clean `.ci/run`, none waived; 6 earlier rows left the table as their lines were rewritten | `make mutants` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 6 of the 21 listed units pass, `zam_response` failed hold at BC by 9.0 ps on its only finished run (before the hold margin), and 14 units have no finished run | `make pnr` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 7 of the 21 listed units pass, `zam_response` failed hold at BC by 9.0 ps on its only finished run (before the hold margin), and 13 units have no finished run | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` passes on the flat netlist of the shipped RTL, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 2,841,528 states), with the pipeline model ordering a victim choice in a recall's acceptance cycle ahead of the recall, as the RTL does. `make synth` gives pre-placement figures only (ideal clock, no wires), described in Synthesis.
@@ -123,6 +123,7 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 | `zam_lb_wake` | 9,544 | 0 | 0 | 56.7 | 27.1 | 489.3 | 40.3 |
 | `zam_ingress` | 27,093 | 0 | 0 | 488.8 | 24.6 | 780.5 | 39.9 |
 | `zam_barrier` | 33,955 | 0 | 0 | 234.2 | 47.8 | 720.6 | 13.0 |
+| `zam_watch_table` | 46,137 | 0 | 0 | 116.1 | 49.7 | 740.0 | 40.9 |
 
 `zam_int_alu` has no register, so every path of its unit run goes from an input port to an output port and keeps 40 % of the cycle after both port budgets. Its first layout missed setup at WC by 57.3 ps. The ALU now clears the addend only below the lane and adds with one plain 64-bit add, which gave 106.8 ps at synthesis against 26.9 ps and passes after layout.
 
@@ -131,7 +132,7 @@ The protocol models pass in `make model` (672,029 and 2,841,528 states), with th
 - The clock margin before placement is small. The flat run of the shipped RTL meets 450 MHz with 20.2 ps, and its four worst paths run from the directory state through the tracker's issue pick and chain lookup into `ready_q`, `chain_head_o`, `gap_q` and the pass register (20.2 to 73.2 ps, 43 to 45 levels). abc's mapping of such paths moves by more than that between runs: a run with per-slot chain flags in the tracker gave -122.9 ps, and in it the watch table's `read_reason_q` path, whose RTL did not change, went from 174.9 ps to -68.6 ps. The per-slot flags were taken out again. The hierarchical run (`make synth-hier`) of the shipped RTL meets the clock with 2.4 ps on the same tracker paths, while a run of the RTL before the error log change, with the same tracker, gave -73.4 ps there. No path was restructured for the wire that layout will add (Synthesis, section Margin for layout).
 - A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (design review rows 19 and 22).
 - `make formal` proves the barrier, recall, watch-table, tracker order and fill engine properties. The tracker order proof runs the full-size unit with pushes to two fixed slots and five entries only, because no proof with free traffic finished. The fill engine proof runs as 18 runs of one harness, split so that none takes more than about three minutes, and the helper invariants of the fill proof have no concurrent twins in the fill engine checker yet.
-- Layout (`make pnr`) is not complete, so `make pnr` on the whole list fails, and the block is not released. Six units pass (table above). `zam_barrier` and `zam_response` first failed hold at BC by 1.3 ps and 9.0 ps after the detailed route, and the flow now repairs hold to a 20 ps margin, with which `zam_barrier` passes. The second run of `zam_response` and of `zam_watch_table` (whose first run was stopped by the out-of-memory killer) were stopped for time. `fill_victim`, `fill_wb_lanes` and `lb_bank_sched` need a low utilization for their pins (12, 7 and 8 %), and `recall`, `lb_rmw`, `lb_directory`, `fill_wb_stage` and `fill_mshr` have 5,400 to 8,700 ports and will need the same. `zam_watch_table`, `zam_recall_engine`, `zam_combiner`, `zam_tracker` and every sub-unit of the line buffer and the fill engine except `lb_wake` have no finished run (Synthesis, section Layout).
+- Layout (`make pnr`) is not complete, so `make pnr` on the whole list fails, and the block is not released. Seven units pass (table above). `zam_barrier` and `zam_response` first failed hold at BC by 1.3 ps and 9.0 ps after the detailed route, and the flow now repairs hold to a 20 ps margin, with which `zam_barrier` and `zam_watch_table` pass. The second run of `zam_response` was stopped for time. `fill_victim`, `fill_wb_lanes` and `lb_bank_sched` need a low utilization for their pins (12, 7 and 8 %), and `recall`, `lb_rmw`, `lb_directory`, `fill_wb_stage` and `fill_mshr` have 5,400 to 8,700 ports and will need the same. `zam_recall_engine`, `zam_combiner`, `zam_tracker` and every sub-unit of the line buffer and the fill engine except `lb_wake` have no finished run (Synthesis, section Layout).
 - About a tenth of the block is in no layout run: the poisoned-fill report queues and the 128-way tag select that finds their line address in `zam_top` (23,852 cells in the hierarchical run), and the selects of `zam_fill_engine` between its sub-units (about 19,900 cells). `fill_stage` (52,702 cells) is above the size of a unit run and has no reduced build.
 - The tracker cannot pass a unit layout as it stands: its unit synthesis gives -892.4 ps on the path from the `dir.state` input through the issue pick and chain lookup to `merge.read_group`, because the unit run gives each end 30 % of the cycle. Inside the block that path runs between two flops and passes.
 - `make gatesim` has run only `directed_int` on the netlist of the shipped RTL. The longer `perf_counters` test has passed only on the flat netlist of an earlier RTL.
