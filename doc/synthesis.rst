@@ -288,7 +288,7 @@ These are the twenty worst register-to-register endpoints of the flat run of the
      - ``u_fill_engine.u_victim.choice``
      - ``u_combiner.u_merge.open_class_q``
 
-Six of them have less than 100 ps in some run: ranks 1 to 4 and 6 cross from the directory into the tracker, and rank 7 lies inside the watch table. The tracker paths run from a flop of another unit, so no unit layout times them as they are in the block, and the tracker's own unit run cannot pass its port budgets (Layout). The same paths are the worst of the hierarchical run (Per unit). The watch table's layout was stopped before the end (Layout). No path was restructured for layout margin in this round, because the only restructuring tried, the per-slot chain flags above, made the flat run worse.
+Six of them have less than 100 ps in some run: ranks 1 to 4 and 6 cross from the directory into the tracker, and rank 7 lies inside the watch table. The tracker paths run from a flop of another unit, so no unit layout times them as they are in the block, and the tracker's own unit run cannot pass its port budgets (Layout). The same paths are the worst of the hierarchical run (Per unit). The watch table passes its layout with 116.1 ps of setup slack at WC (Layout), so its path was left as it is. No path was restructured for layout margin in this round, because the only restructuring tried, the per-slot chain flags above, made the flat run worse.
 
 Per unit
 ~~~~~~~~
