@@ -1568,11 +1568,7 @@ module tb_fill_engine #(
     knobs.wrong_set_percent = 0;
     set = $urandom_range(ZAM_SETS - 1);
     for (int way = 0; way < ZAM_WAYS; way++) begin
-      zam_line_addr_t line;
-      do begin
-        line = {zam_tag_t'({$urandom(), $urandom()}), ZAM_SET_W'(set)};
-      end while (resident.exists(line));
-      request_line  = line;
+      request_line  = fresh_line(set);
       request_valid = 1'b1;
       for (int waited = 0; waited < 50 && request_valid; waited++) run(1);
       check(!request_valid, $sformatf("line %0d of set %0d not granted", way, set));
