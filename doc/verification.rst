@@ -25,7 +25,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. The
 Results
 -------
 
-The figures below were measured by ``make test`` followed by ``make coverage`` in the last run of ``.ci/run``, on a clean clone of the tree before the compare match change of the combiner and the lookup change of the directory (Synthesis, section Unit synthesis before layout). Points are counted per source line and summed over instances and parameter sets, so a point is hit when any testbench reaches it.
+The figures below were measured by ``make test`` followed by ``make coverage`` in the last run of ``.ci/run``, on a clean clone of the tree before the compare match change of the combiner and the lookup change of the directory (Synthesis, section Unit synthesis). Points are counted per source line and summed over instances and parameter sets, so a point is hit when any testbench reaches it.
 
 .. list-table::
    :header-rows: 1
