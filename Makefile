@@ -134,5 +134,12 @@ UNITS     ?=
 pnr:
 	PNR_JOBS=$(PNR_JOBS) NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(BUILD)/pnr $(UNITS)
 
+# The whole block is placed from the netlist of make synth in its own folder
+# and timed at WC with placement parasitics, without a clock tree or routing.
+# The flow synthesizes again first if the RTL or the SDC changed since.
+.PHONY: place
+place:
+	bash syn/place.sh $(BUILD)/synth NUM_CORES=$(NUM_CORES)
+
 clean:
 	rm -rf $(BUILD)
