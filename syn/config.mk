@@ -39,16 +39,6 @@ export MACRO_PLACE_HALO = 2 2
 # route estimate lacks. The barrier unit ended 1.3 ps short at BC without it.
 export HOLD_SLACK_MARGIN = 20
 
-# HOLD BUFFER LIMIT
-# Applied before the repair after the clock tree and after global routing. The
-# unit SDC times a port against the delayed clock of the capturing flop or
-# macro but not against that of the launching one, so a large unit can need
-# several hold buffers on each port that feeds a register directly. The limit
-# is set to its maximum, the instance count of the unit.
-export ZAM_MAX_BUFFER_PERCENT = 100
-export PRE_CTS_TCL            = $(ZAM_ROOT)/syn/hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL   = $(ZAM_ROOT)/syn/hold_repair.tcl
-
 # PINS
 # A unit listed with a pin pitch of one track places a pin on every track of
 # the die edge instead of every second one. Its several thousand ports then

@@ -9,10 +9,21 @@ set_clock_uncertainty -hold 10 [get_clocks clk_i]
 set in_ports [delete_from_list [all_inputs] [get_ports clk_i]]
 set out_ports [all_outputs]
 
-set_input_delay -max [expr {0.30 * $clk_period}] -clock clk_i $in_ports
-set_input_delay -min [expr {0.05 * $clk_period}] -clock clk_i $in_ports
-set_output_delay -max [expr {0.30 * $clk_period}] -clock clk_i $out_ports
-set_output_delay -min [expr {0.05 * $clk_period}] -clock clk_i $out_ports
+# The registers on the far side of every port hang on the same clock tree as
+# this design's own, so each port delay is launched or captured at the clock
+# pin of one of our registers. After the clock tree is built, a port path then
+# sees the insertion delay at both ends and hold is checked against skew, as
+# inside the block. Before the tree the clock is ideal and nothing changes.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set port_clock [list -clock clk_i]
+if {$reference ne ""} {
+  lappend port_clock -reference_pin $reference
+}
+
+set_input_delay -max [expr {0.30 * $clk_period}] {*}$port_clock $in_ports
+set_input_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $in_ports
+set_output_delay -max [expr {0.30 * $clk_period}] {*}$port_clock $out_ports
+set_output_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $out_ports
 
 # PORT DRIVE AND LOAD
 # The reset input gets no driving cell, because before placement its net to
