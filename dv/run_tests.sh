@@ -9,7 +9,7 @@ shift
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
 export TMPDIR=/tmp
 jobs=${ZAM_TEST_JOBS:-8}
-optimisation=${ZAM_TEST_OPT:--O1}
+optimisation=${ZAM_TEST_OPT:--Og}
 limit=${ZAM_TEST_TIMEOUT:-900}
 list=$root/dv/tests/cases/tb_tests.txt
 known=$root/dv/known_failures.txt
@@ -37,11 +37,15 @@ fi
 # Random initial state comes from --x-initial unique at build time and
 # +verilator+rand+reset+2 with a per-test seed at run time. Only the code that
 # runs every cycle is optimised (ZAM_TEST_OPT), because the rest runs once and
-# is a third of the C++.
+# is a third of the C++. At -Og the build and the runs together take less time
+# than at -O1, and at -O0 the runs take seven times as long.
+# The reference model's header sits beside its sources, so no include path is
+# given. Any extra compiler flag would keep this build from sharing the
+# Verilator run-time objects of the unit builds.
 if ! verilator --binary --timing --assert --x-initial unique --x-assign unique --timescale 1ns/1ps \
   "${coverage_build[@]}" \
   -j "$jobs" --top-module tb_top -Mdir "$build/obj" -Idv/tb \
-  -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=$optimisation" \
+  -MAKEFLAGS "OPT_FAST=$optimisation" \
   -f rtl/zam.f -f dv/models/models.f -f rtl/zam_chk.f -f dv/tb/tb.f \
   dv/model/zam_ref.c dv/model/zam_ref_dpi.c >"$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"

@@ -17,10 +17,12 @@ export TMPDIR=/tmp
 cd "$root"
 source "$root/dv/coverage/flags.sh"
 
-# The seeds run for seconds, so the generated C++ is compiled without
-# optimisation, which takes less than half the time.
+# The seeds run for seconds, so the build is what costs. The generated C++ is
+# compiled at -Og, which gives the cheapest build and run together, and as a
+# single file, which spares the precompiled headers and the start-up of each
+# compile.
 verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -MAKEFLAGS OPT_FAST=-O0 \
+  -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS VM_PARALLEL_BUILDS=0 \
   --x-initial unique --x-assign unique "${coverage_build[@]}" \
   --top-module "$top" -Mdir "$build/obj" \
   "$root/rtl/zam_pkg.sv" \

@@ -392,7 +392,23 @@ module tb_barrier;
   // CYCLE LOOP
   // Inputs change at the falling edge, and every handshake is recorded just
   // after it, once the unit's outputs have settled for the coming edge.
+  // A caller hands the cycle to one process and waits for it. Verilator then
+  // inlines the cycle body once rather than at every call, which keeps its
+  // C++ several times smaller and quicker to compile.
+  bit cycle_wanted;
+
   task automatic run_cycle();
+    cycle_wanted = 1'b1;
+    wait (!cycle_wanted);
+  endtask
+
+  always begin
+    wait (cycle_wanted);
+    cycle_body();
+    cycle_wanted = 1'b0;
+  end
+
+  task automatic cycle_body();
     @(negedge clk);
     cycle++;
     rst_n = !reset_request;

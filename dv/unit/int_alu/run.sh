@@ -51,9 +51,10 @@ yosys -q -l "$build/elab.yosys" -p "read_slang ${rtl[*]} --top zam_int_alu; \
 record "yosys elab zam_int_alu" $?
 
 # RANDOM TEST
-# Both seeds run in seconds, so the C++ is compiled without optimisation.
+# Both seeds run in seconds. The C++ is compiled at -Og, because at -O0 the
+# runs take longer than the build saves.
 if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 3 \
-  -MAKEFLAGS OPT_FAST=-O0 "${coverage_build[@]}" --top-module tb_int_alu --Mdir "$build/obj" "${rtl[@]}" "${chk[@]}" \
+  -MAKEFLAGS OPT_FAST=-Og "${coverage_build[@]}" --top-module tb_int_alu --Mdir "$build/obj" "${rtl[@]}" "${chk[@]}" \
   "$root/dv/unit/int_alu/tb_int_alu.sv" >"$build/build.log" 2>&1; then
   for seed in $seeds; do
     "$build/obj/Vtb_int_alu" +verilator+rand+reset+2 +verilator+seed+"$seed" \

@@ -162,7 +162,8 @@ BROKEN=(
 )
 
 # All the configurations run in a few seconds together, so their C++ is
-# compiled without optimisation.
+# compiled without optimisation and as a single file, which spares the
+# precompiled headers and the start-up of each compile.
 #
 # A configuration whose flags and file contents match an earlier build takes
 # that binary from ZAM_OBJ_CACHE, which spares a mutant run the 14 builds
@@ -172,7 +173,7 @@ BROKEN=(
 build_test() {
   local name=$1 top=$2 overrides=$3 sources=$4 key variant stored binary
   local flags=(--binary --timing --assert --x-initial unique --x-assign unique -MAKEFLAGS OPT_FAST=-O0
-    --top-module "$top")
+    -MAKEFLAGS VM_PARALLEL_BUILDS=0 --top-module "$top")
   for assignment in $overrides; do flags+=("-G$assignment"); done
   # shellcheck disable=SC2206
   local files=($sources "$TB/$top.sv")

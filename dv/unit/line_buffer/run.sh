@@ -93,9 +93,11 @@ record "yosys elab zam_line_buffer" $?
 record "yosys no latches" $?
 
 # PIPELINE TEST
-# Both seeds run in seconds, so the C++ is compiled without optimisation.
+# Both seeds run in seconds, so the C++ is compiled without optimisation and
+# as a single file, which spares the precompiled headers and the start-up of
+# each compile.
 if verilator --binary --timing --assert --x-initial unique --x-assign unique -j 3 \
-  -MAKEFLAGS OPT_FAST=-O0 -Wno-fatal "${coverage_build[@]}" --top-module tb_line_buffer --Mdir "$build/obj" \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0 -Wno-fatal "${coverage_build[@]}" --top-module tb_line_buffer --Mdir "$build/obj" \
   "${rtl[@]}" "${models[@]}" "${chk[@]}" "${tb[@]}" >"$build/build.log" 2>&1; then
   for seed in $seeds; do
     # Odd seeds take the bubble in the issue cycle, even seeds one cycle later.

@@ -18,11 +18,13 @@ files=(
   "$root/dv/unit/recall/tb_recall.sv"
 )
 
-# Every test runs for a second or two, so the C++ is compiled without
-# optimisation.
+# Every test runs for a second or two, so the build is what costs. The C++ is
+# compiled at -Og, which gives the cheapest build and run together, and as a
+# single file, which spares the precompiled headers and the start-up of each
+# compile.
 if ! verilator --binary --timing --assert -j 4 --top-module tb_recall \
     --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-    "${coverage_build[@]}" -MAKEFLAGS OPT_FAST=-O0 --Mdir "$build/obj" -o tb_recall "${files[@]}" > "$build/build.log" 2>&1; then
+    "${coverage_build[@]}" -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS VM_PARALLEL_BUILDS=0 --Mdir "$build/obj" -o tb_recall "${files[@]}" > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1

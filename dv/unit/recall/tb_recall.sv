@@ -766,7 +766,23 @@ module tb_recall;
   endtask
 
   // CYCLE LOOP
+  // A caller hands the cycle to one process and waits for it. Verilator then
+  // inlines the cycle body once rather than at every call, which keeps its
+  // C++ several times smaller and quicker to compile.
+  bit cycle_wanted;
+
   task automatic cycle();
+    cycle_wanted = 1'b1;
+    wait (!cycle_wanted);
+  endtask
+
+  always begin
+    wait (cycle_wanted);
+    cycle_body();
+    cycle_wanted = 1'b0;
+  end
+
+  task automatic cycle_body();
     @(negedge clk);
     update();
     @(posedge clk);

@@ -405,18 +405,30 @@ module tb_zam_response;
     end
   endtask
 
+  // A caller hands each cycle to one process and waits for it. Verilator then
+  // inlines the cycle body once rather than at every call, which keeps its
+  // C++ several times smaller and quicker to compile.
+  bit cycle_wanted;
+
   task automatic run_cycles(input int cycles);
     repeat (cycles) begin
-      @(negedge clk);
-      if (rst_n) begin
-        drive_cycle();
-      end
-      #4;
-      if (rst_n) begin
-        sample_cycle();
-      end
+      cycle_wanted = 1'b1;
+      wait (!cycle_wanted);
     end
   endtask
+
+  always begin
+    wait (cycle_wanted);
+    @(negedge clk);
+    if (rst_n) begin
+      drive_cycle();
+    end
+    #4;
+    if (rst_n) begin
+      sample_cycle();
+    end
+    cycle_wanted = 1'b0;
+  end
 
   task automatic apply_reset(input int cycles);
     @(negedge clk);

@@ -27,9 +27,12 @@ files=(
   "$root/dv/unit/tracker/tb_tracker.sv"
 )
 
+# The C++ is compiled at -Og and as a single file. Against the default -Os
+# this takes a third less time for the build and runs together, and at -O0
+# the runs would take longer than the build saves.
 if ! verilator --binary --timing --assert -j 3 --top-module tb_tracker \
     --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-    "${coverage_build[@]}" -O2 --Mdir "$build/obj" -o tb_tracker "${files[@]}" > "$build/build.log" 2>&1; then
+    "${coverage_build[@]}" -O2 -MAKEFLAGS OPT_FAST=-Og -MAKEFLAGS VM_PARALLEL_BUILDS=0 --Mdir "$build/obj" -o tb_tracker "${files[@]}" > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1

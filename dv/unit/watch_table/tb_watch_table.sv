@@ -150,7 +150,23 @@ module tb_watch_table;
   // CYCLE LOOP
   // Inputs change at the falling edge and are checked once the outputs have
   // settled for the coming edge.
+  // A caller hands the cycle to one process and waits for it. Verilator then
+  // inlines the cycle body once rather than at every call, which keeps its
+  // C++ several times smaller and quicker to compile.
+  bit cycle_wanted;
+
   task automatic run_cycle();
+    cycle_wanted = 1'b1;
+    wait (!cycle_wanted);
+  endtask
+
+  always begin
+    wait (cycle_wanted);
+    cycle_body();
+    cycle_wanted = 1'b0;
+  end
+
+  task automatic cycle_body();
     int arm_entry;
     @(negedge clk);
     cycle++;
