@@ -68,7 +68,7 @@ Ingress takes one request per cycle while it holds a free entry. The entry comes
 Append
 ------
 
-The append stage has two cycles, A1 and A2, and takes one op per cycle.
+The append stage has three cycles, A1, A2 and A3, and takes one op per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -81,7 +81,10 @@ The append stage has two cycles, A1 and A2, and takes one op per cycle.
      - directory lookup, corrected by the allocation and release of the same cycle, result registered with the op
    * - A2
      - op, hit and slot from flops
-     - victim choice on a miss, allocation, merge decision, link, entry RAM write
+     - victim choice on a miss, allocation
+   * - A3
+     - op, hit and linked slot from flops
+     - merge decision, link, entry RAM write
 
 A1 looks the line up in the directory and registers the op together with the hit and the slot. The directory still shows the state before the allocation and release that happen in the same cycle, so the registered result is corrected for them:
 
@@ -89,20 +92,24 @@ A1 looks the line up in the directory and registers the op together with the hit
 - An allocation of the hit slot for another line turns the result into a miss.
 - A release of the hit slot without refill turns the result into a miss. A release with refill leaves the hit, because the slot goes back to need-fill with the same line.
 
-A2 works only from its own flops and the registered state of the other units. On a miss it asks the fill engine for a victim way in the line's set. The fill engine picks by pseudo-LRU among ways that are not busy, preferring invalid ways and then unwatched ones, and commits the choice in the same cycle: the new line is installed as need-fill, its ReadUnique is queued, and a valid victim's address enters the pending-write-back table with its readout queued. A way is busy while it has a chain, a pass in flight, a fill, a readout, a recall or a first pass owed. The allocation is written into the directory state and the chain at the end of the cycle, so a miss on the same set in the next cycle finds the way blocked in its snapshot (see Victim stage) and picks another.
+A2 works only from its own flops and the registered state of the other units. On a miss it asks the fill engine for a victim way in the line's set. The fill engine picks by pseudo-LRU among ways that are not busy, preferring invalid ways and then unwatched ones, and commits the choice in the same cycle: the new line is installed as need-fill, its ReadUnique is queued, and a valid victim's address enters the pending-write-back table with its readout queued. A way is busy while it has a chain, a pass in flight, a fill, a readout, a recall or a first pass owed. The allocation is written into the directory state at the end of the cycle, so a miss on the same set in the next cycle finds the way blocked in its snapshot (see Victim stage) and picks another.
 
-The op is linked at the tail of the slot's chain. In the same cycle the combiner decides whether it joins the slot's open tail group (same word, size and class, fewer than four members). Merging is therefore settled at link time. The combiner folds the operand into the group's combined value in a pipelined step and marks the group busy until the fold is written, and a busy group does not issue.
+An op leaves A2 when it has a hit that is not released or when it is granted a way. A3 registers the op, its hit bit and the slot it links to, so the victim choice ends at flops in the tracker and does not reach the chain or the combiner. We split the stage this way because the path from the snapshot through the grant, the link and the merge decision into the chain crossed three units in one cycle.
+
+In A3 the op is linked at the tail of the slot's chain. In the same cycle the combiner decides whether it joins the slot's open tail group (same word, size and class, fewer than four members). Merging is therefore settled at link time. A3 never holds, because the chain, the combiner and the entry RAM take one link in every cycle. The combiner folds the operand into the group's combined value in a pipelined step and marks the group busy until the fold is written, and a busy group does not issue.
 
 An op in A2 holds in two cases, and it is evaluated again in every cycle that it holds:
 
 - No way is free or the table is full. The set-full hold counter counts the cycle, and the next cycle asks again with the state of that cycle.
-- Its hit slot is released without refill in this cycle. The release was decided on a chain that did not include the op, so the op does not link. Its hit is cleared at the end of the cycle, and it asks for a victim in the next cycle.
+- Its hit slot is released without refill in this cycle. The release was decided on a chain that did not include the op, so the op does not move to A3. Its hit is cleared at the end of the cycle, and it asks for a victim in the next cycle.
 
-The chain queue is popped when A2 is empty or links in that cycle, so back-to-back ops move through at one per cycle and MSHR reuse is not lengthened. A recall accepted while an op sits in A1 or A2 reaches it through victim choice in A2, which masks recalls accepted up to its snapshot cycle (see Victim stage), and through the release rules above. A recall of a line that an op has already hit only blocks issue, and the op stays in the chain like any other.
+The op in A3 counts as a chain of its slot in the tracker's busy vector (``slot_busy``) until it has linked. A recall that releases the slot in that cycle therefore releases it with a refill, and the op links into a slot that goes back to need-fill. The victim choice skips the slot, and the free mark of a retiring pass is not raised for it. An op that hits in A2 the slot that the op in A3 links to (two ops on one line in consecutive cycles) needs no extra rule. It reaches A3 one cycle later, when the first op is in the chain and its open group is in the combiner.
+
+The chain queue is popped when A2 is empty or moves its op to A3 in that cycle, so back-to-back ops move through at one per cycle and MSHR reuse is not lengthened. A3 adds one cycle to the latency of every op but none to its throughput. A recall accepted while an op sits in A1 or A2 reaches it through victim choice in A2, which masks recalls accepted up to its snapshot cycle (see Victim stage), and through the release rules above. A recall of a line that an op has already hit only blocks issue, and the op stays in the chain like any other.
 
 The victim interface is driven from the A2 flops. In every cycle the tracker also names the two sets that the next request can be in, together with ``advance``, and the fill engine registers the way state of both (see Victim stage). Both sets come from flops. The snapshot registers wait for the grant only to fold the granted way into its blocked bit, through one slot compare per way, which ends at the snapshot flops and not on any path out of the fill engine.
 
-On reset the A2 valid bit is cleared. The registered op, hit and slot need no reset.
+On reset the A2 and A3 valid bits are cleared. The registered op, hit and slot need no reset.
 
 Issue
 -----
@@ -136,7 +143,7 @@ Whether a link joins the tail group or opens a new one is decided in the same cy
 
 The arbiter splits the 128 slots into eight groups of 16. Each group has its own round-robin pointer, and a round-robin pointer over the eight groups picks among groups with a request. Both levels work in the same cycle on the OR of each group's requests. A group pointer moves only when its group wins, so a slot that keeps requesting is served within 128 issues while no first pass is owed. The first-pass-owed filter is applied to the whole request vector before both levels. Both levels are built as one select tree, in which each node ranks its halves by owed request and by position against the pointers, so the winner's slot and head group come out of the tree and the chain reads the head group from it.
 
-The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. The merge decision needs only to know whether the slot of the op in A2 closes its group in this cycle. The tracker keeps the A2 slot decoded in flops and ANDs it with the issue grant, so the merge does not wait for the encoded slot number.
+The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. The merge decision needs only to know whether the slot of the op in A3 closes its group in this cycle. The tracker keeps the A3 slot decoded in flops and ANDs it with the issue grant, so the merge does not wait for the encoded slot number.
 
 Reset, a bubble request and a refill read gate the issue after the pick, to keep the reset port off the arbiter. Ready flops and the record of the last link are reset to zero.
 
@@ -248,7 +255,7 @@ Victim choice is split over the two append cycles, and the choice cycle reads no
      - head of the ingress chain queue, the op in A1
      - set asked for if A2 advances
    * - ``advance``
-     - A2 is empty or links in this cycle
+     - A2 is empty or moves its op to A3 in this cycle
      - picks one of the two sets
    * - ``append_valid``, ``append_slot``
      - A2 flops, op with a hit
@@ -259,13 +266,13 @@ Victim choice is split over the two append cycles, and the choice cycle reads no
 
 In that cycle, the snapshot cycle, the fill engine registers the eight ways of both sets and ``advance``. Per way it keeps the invalid bit, one blocked bit (need-fill, filling or draining, busy in the tracker, appended, recalled or granted), the watched bit, the tag and the two beat poison bits, and per set the pLRU bits.
 
-In the next cycle, the choice cycle, the preference classes and the masked pLRU walk run on both snapshots side by side. Each snapshot gives a finished result: the slot, the victim's valid bit, address and poison, whether a way was found, and whether its set is the set of the request. The registered ``advance`` then picks the result of the op now in A2. It drives only this last select in front of the grant, slot and victim outputs, so it is kept off the long path through the link and the merge decision in A2.
+In the next cycle, the choice cycle, the preference classes and the masked pLRU walk run on both snapshots side by side. Each snapshot gives a finished result: the slot, the victim's valid bit, address and poison, whether a way was found, and whether its set is the set of the request. The registered ``advance`` then picks the result of the op now in A2. It drives only this last select in front of the grant, slot and victim outputs.
 
 The snapshot shows the state at the start of the snapshot cycle. The events of that cycle that change a way are applied as corrections:
 
 - A grant in the snapshot cycle. The granted slot is compared with the ways of both sets as they are registered, and the way is registered as blocked. Two misses on one set in consecutive cycles therefore never take one way. The compare sits behind the grant in the snapshot cycle and not in front of the next choice, so it is off the path from the snapshot to the grant and the outputs.
-- A hit in A2 in the snapshot cycle, which links its op into the slot at the end of that cycle. The fill engine ORs ``append_slot`` into the busy bit as it registers it. A hit that does not link because its slot is released keeps the way masked for one cycle, which is harmless.
-- The last pass of a slot retiring in the snapshot cycle. The tracker raises ``free_valid`` when the retiring slot has an empty chain, no first pass owed and no younger pass at P0 to P4. Every pass retires exactly five cycles after P0, so the tracker keeps the slots of the passes at P1 to P4 in a short shift register. The latency cannot vary, because the pipeline registers have no enable and are cleared only by the reset that also clears the tracker. The pass has priority on the bank ports and the write stage hands over its result, watch arm and wake mark without a handshake, so a retire is never delayed by bank traffic, back-pressure on the response or event channel, a poisoned word or a recall. The fill engine clears the busy bit of that slot as it registers it. When ``append_slot`` names the same slot in the same cycle, the append wins and the way is registered as busy. The op then links into a slot whose last pass has just retired, and clearing the bit would offer the way in the choice cycle and evict it under a live chain. The fill engine checker asserts that a way appended in the snapshot cycle is never granted in the choice cycle, and the fill engine unit test raises both marks on one slot with a miss on its set in A1 and every other way busy. The tracker checker asserts that every pass retires five cycles after P0, that the mark agrees with the per-slot count of passes in flight, and that a marked slot is idle in the next cycle unless an op links into it in the marking cycle.
+- A hit in A2 in the snapshot cycle, which moves its op to A3 at the end of that cycle. The fill engine ORs ``append_slot`` into the busy bit as it registers it. From the next cycle the op in A3 is in ``slot_busy`` until it has linked. A hit that does not move on because its slot is released keeps the way masked for one cycle, which is harmless.
+- The last pass of a slot retiring in the snapshot cycle. The tracker raises ``free_valid`` when the retiring slot has an empty chain, no op in A3, no first pass owed and no younger pass at P0 to P4. Every pass retires exactly five cycles after P0, so the tracker keeps the slots of the passes at P1 to P4 in a short shift register. The latency cannot vary, because the pipeline registers have no enable and are cleared only by the reset that also clears the tracker. The pass has priority on the bank ports and the write stage hands over its result, watch arm and wake mark without a handshake, so a retire is never delayed by bank traffic, back-pressure on the response or event channel, a poisoned word or a recall. The fill engine clears the busy bit of that slot as it registers it. When ``append_slot`` names the same slot in the same cycle, the append wins and the way is registered as busy. The op then links into a slot whose last pass has just retired, and clearing the bit would offer the way in the choice cycle and evict it under a live chain. The fill engine checker asserts that a way appended in the snapshot cycle is never granted in the choice cycle, and the fill engine unit test raises both marks on one slot with a miss on its set in A1 and every other way busy. The tracker checker asserts that every pass retires five cycles after P0, that the mark agrees with the per-slot count of passes in flight, and that a marked slot is idle in the next cycle unless an op in A2 hits it in the marking cycle.
 - A fill that completes in the snapshot cycle (``ready_valid``). The slot is registered as valid and not busy in state, so it is offered as soon as its chain is done.
 - Recalls. Every recall entry valid in the snapshot cycle, including one accepted in it, is compared with the tags of both sets, and a way that is not invalid and whose line matches is registered as recalled. An invalid way is never masked by a recall. The mask holds from the cycle after acceptance through the cycle after the way is released without a refill or the entry is freed, whichever comes first.
 
@@ -279,7 +286,7 @@ A recall accepted in the choice cycle is not masked and comes second. Its lookup
 
 The request always finds a snapshot, because the op in A2 was named in the previous cycle as either the held op or the op in A1. Each snapshot still compares its set with the set of the request, and when the picked snapshot is not valid or the sets differ the fill engine holds the request for one cycle with no grant and takes no live read. In operation this never happens. The tracker checker asserts that every request has a matching snapshot, and the fill engine unit test forces the mismatch from its tracker model to check the hold.
 
-At reset the two snapshot valid bits and the registered ``advance`` are cleared, no grant is folded into the snapshot taken in the last reset cycle because the grant is gated with ``rst_ni``, and the look outputs are gated with ``rst_ni``. The tracker clears A2 at the same time, so the first request after reset uses a snapshot taken after reset. The snapshot data needs no reset.
+At reset the two snapshot valid bits and the registered ``advance`` are cleared, no grant is folded into the snapshot taken in the last reset cycle because the grant is gated with ``rst_ni``, and the look outputs are gated with ``rst_ni``. The tracker clears A2 and A3 at the same time, so the first request after reset uses a snapshot taken after reset. The snapshot data needs no reset.
 
 The grant, the slot and the victim address and poison therefore depend only on the snapshot flops and ``table_room``, with the registered ``advance`` as the last select. The request port enters only through the set compares and the final AND with ``req_valid``. They settle early in the cycle for the directory allocation, the pending-write-back table and the MSHR queue.
 
@@ -299,7 +306,7 @@ Between the grant and the readout the slot holds the new line. No pass reaches t
 Recall
 ------
 
-The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. Victim choice skips the way from the cycle after the recall's acceptance until the recall has drained it and released it without a refill, and the released way is offered again as an invalid way in the cycle given in Victim stage. A choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage), and the model orders it the same way. Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The readout decides on a refill from the ops already linked to the slot. When it releases the slot without a refill, an op that hit the slot and sits in the second append stage does not link, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. Line ownership model check lists all of them (section Decisions for the specification) with their counterexamples (section Counterexamples and directed tests).
+The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. Victim choice skips the way from the cycle after the recall's acceptance until the recall has drained it and released it without a refill, and the released way is offered again as an invalid way in the cycle given in Victim stage. A choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage), and the model orders it the same way. Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The readout decides on a refill from the ops already linked to the slot and the op in A3. When it releases the slot without a refill, an op that hit the slot and sits in A2 does not move on, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty or an op in A3 links to the slot, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. Line ownership model check lists all of them (section Decisions for the specification) with their counterexamples (section Counterexamples and directed tests).
 
 A recall of a held line blocks issue for the slot unless its first pass is owed, waits for the passes in flight to leave the write stage, reads all eight banks in one bubble cycle, writes the line back from its own staging with priority on the write lanes, and answers after the acknowledge. A remaining chain goes back to need-fill and reacquires after the response.
 

@@ -45,7 +45,7 @@ Each property is an immediate assertion over the harness state and the ports in 
      - ``zam_fill_victim``, ``zam_fill_table`` and ``zam_fill_mshr``
      - A ReadUnique offered on ``lrq`` for the tracked line needs a victim grant or refill of the line that has not yet sent one, so a fill is requested once per miss. While it is offered, no way holds the line valid or draining, no earlier ReadUnique of the line still waits for its last beat, and no pending-write-back entry holds the line.
 
-The completion of a barrier is taken from the update stage of the engine (``complete`` and ``update_req_q``), because no port shows it in the cycle it happens. The watch proof identifies the entry of an arm by the RAM write and the entry of a wake by the index in the output queue head. The tracker proof takes pushes and issues at the ports of the chain unit, which the tracker connects to its append stage (A2) and its issue arbiter. Everything else is matched at the ports.
+The completion of a barrier is taken from the update stage of the engine (``complete`` and ``update_req_q``), because no port shows it in the cycle it happens. The watch proof identifies the entry of an arm by the RAM write and the entry of a wake by the index in the output queue head. The tracker proof takes pushes and issues at the ports of the chain unit, which the tracker connects to the link cycle of its append stage (A3) and to its issue arbiter. Everything else is matched at the ports.
 
 Environment
 -----------
@@ -471,7 +471,7 @@ Open items
 
 - At most one release, answer or wake is proved, together with the invariants that keep the owed item alive. That the item is eventually delivered is a liveness property and is not proved. The latency tests of the barrier engine and the recall engine cover it in simulation.
 - The tracker proof covers two fixed slots and five entries. Six entries and three slots also passed, in 162 s and 276 s, but free traffic over all slots was undecided after five minutes, so the full size rests on the concurrent checker in simulation.
-- The tracker proof starts at the push into a chain and ends at the issue. The append stage (A1 and A2, where each accepted op becomes one link), the member lists of merged groups and the pass stage up to the retire are outside it. The tracker checker covers them in simulation (``a_append_on_link``, ``a_append_free_entry``, ``a_pass_members_live``).
+- The tracker proof starts at the push into a chain and ends at the issue. The append stage (A1 to A3, where each accepted op becomes one link), the member lists of merged groups and the pass stage up to the retire are outside it. The tracker checker covers them in simulation (``a_append_on_link``, ``a_append_free_entry``, ``a_pass_members_live``).
 - Issue order is stated per slot. It gives the order per line only while every op of the line links into the slot that holds the line. That rests on the directory lookup of the append stage and is checked in simulation only (``a_link_hit_slot``, ``a_one_line_one_slot``).
 - The planted table fault is caught by a counterexample to the induction step only. A trace from reset needs the line filled, drained and written back first, about 15 cycles, and a bounded run that deep was not tried. The twin ``a_h_table`` catches it in the fill engine unit test.
 - The fill engine proof models the directory of the tracked set in its harness and drives the fill staging, recall and tracker look-ahead events from free inputs under their rules. That those units keep the rules is checked in simulation only, where ``a_grant_not_busy`` and ``a_victim_address`` also check every grant against the ways as they are in the grant cycle.

@@ -75,6 +75,7 @@ module zam_tracker
   zam_entry_t                   issue_group;
   logic                         issue_last;
   logic                         issue_append;
+  logic         [ZAM_SLOTS-1:0] issue_busy;
   logic                         refill_read;
   zam_slot_t                    refill_slot;
   entry_row_t                   write_row;
@@ -104,14 +105,13 @@ module zam_tracker
   zam_chain_req_t               second_req_q;
   logic                         second_hit_q;
   zam_slot_t                    second_slot_q;
-  logic         [ZAM_SLOTS-1:0] second_slot_onehot_q;
   logic                         release_clash;
-  logic                         link;
+  logic                         step;
   logic                         advance;
-  zam_slot_t                    link_slot;
+  zam_slot_t                    step_slot;
 
   // A hit on a slot that its recall releases in this cycle without a refill
-  // does not link. The release saw no chain, so the op would be left on an
+  // does not move on. The release saw no chain, so the op would be left on an
   // invalid slot. It asks for a victim in the next cycle instead.
   assign release_clash = second_valid_q && second_hit_q && residency.release_valid &&
       !residency.release_refill && (residency.release_slot == second_slot_q);
@@ -119,10 +119,10 @@ module zam_tracker
   assign victim.req_valid = rst_ni && second_valid_q && !second_hit_q;
   assign victim.req_line_addr = second_req_q.line_addr;
 
-  assign link = rst_ni && second_valid_q && (second_hit_q ? !release_clash : victim.grant);
-  assign advance = !second_valid_q || link;
+  assign step = rst_ni && second_valid_q && (second_hit_q ? !release_clash : victim.grant);
+  assign advance = !second_valid_q || step;
   assign chain.ready = rst_ni && advance;
-  assign link_slot = second_hit_q ? second_slot_q : victim.slot;
+  assign step_slot = second_hit_q ? second_slot_q : victim.slot;
 
   assign dir.alloc_valid = victim.req_valid && victim.grant;
   assign dir.alloc_slot = victim.slot;
@@ -141,13 +141,45 @@ module zam_tracker
       second_req_q  <= chain.req;
       second_hit_q  <= first_hit;
       second_slot_q <= first_slot;
-      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-        second_slot_onehot_q[slot] <= first_slot == ZAM_SLOT_W'(slot);
-      end
     end else if (release_clash) begin
       second_hit_q <= 1'b0;
     end
   end
+
+  // APPEND STAGE A3
+  // The op links from flops one cycle after its slot is known, so the victim
+  // choice ends at these registers and not in the chain or the combiner.
+  logic                         link_valid_q;
+  zam_chain_req_t               link_req_q;
+  logic                         link_hit_q;
+  zam_slot_t                    link_slot_q;
+  logic         [ZAM_SLOTS-1:0] link_slot_onehot_q;
+  logic                         link;
+  zam_slot_t                    link_slot;
+  logic         [ZAM_SLOTS-1:0] link_pending;  // slot of the op in A3
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+    end else begin
+      link_valid_q <= step;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step) begin
+      link_req_q  <= second_req_q;
+      link_hit_q  <= second_hit_q;
+      link_slot_q <= step_slot;
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        link_slot_onehot_q[slot] <= step_slot == ZAM_SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign link = rst_ni && link_valid_q;
+  assign link_slot = link_slot_q;
+  assign link_pending = {ZAM_SLOTS{link_valid_q}} & link_slot_onehot_q;
 
   // CANDIDATE SETS FOR THE VICTIM SNAPSHOT
   // Both come from flops, so the fill engine can register them before the
@@ -162,9 +194,9 @@ module zam_tracker
 
   // MERGE DECISION
   assign merge.append_valid = link;
-  assign merge.append_req = second_req_q;
+  assign merge.append_req = link_req_q;
   assign merge.append_slot = link_slot;
-  assign merge.append_first = !second_hit_q || !chain_valid[second_slot_q];
+  assign merge.append_first = !link_hit_q || !chain_valid[link_slot_q];
 
   // CHAINS
   zam_tracker_chain u_chain (
@@ -172,11 +204,11 @@ module zam_tracker
       .rst_ni          (rst_ni),
       .push_valid_i    (link && !merge.merge),
       .push_slot_i     (link_slot),
-      .push_entry_i    (second_req_q.entry),
-      .push_fp_i       (second_req_q.op_class == ZAM_CL_FP),
+      .push_entry_i    (link_req_q.entry),
+      .push_fp_i       (link_req_q.op_class == ZAM_CL_FP),
       .join_valid_i    (merge.merge),
       .join_group_i    (merge.merge_group),
-      .join_entry_i    (second_req_q.entry),
+      .join_entry_i    (link_req_q.entry),
       .join_index_i    (merge.merge_index),
       .look_slot_i     (look_slot),
       .look_group_i    (issue_group),
@@ -200,7 +232,7 @@ module zam_tracker
       .head_next_last_i (look_next_last),
       .link_valid_i     (link),
       .link_slot_i      (link_slot),
-      .append_slot_i    (second_slot_onehot_q),
+      .append_slot_i    (link_slot_onehot_q),
       .slot_state_i     (dir.state),
       .recall_block_i   (recall_block_i),
       .bubble_i         (pass.bubble),
@@ -215,10 +247,14 @@ module zam_tracker
       .issue_group_o    (issue_group),
       .issue_last_o     (issue_last),
       .issue_append_o   (issue_append),
-      .slot_busy_o      (victim.slot_busy),
+      .slot_busy_o      (issue_busy),
       .inflight_zero_o  (inflight_zero_o),
       .first_pass_owed_o(first_pass_owed_o)
   );
+
+  // An op in A3 counts as a chain of its slot, so a recall release in that
+  // cycle refills the slot and a victim choice skips it.
+  assign victim.slot_busy = issue_busy | link_pending;
 
   // The head group of the winner comes out of the arbiter's select tree. A
   // lookup through the encoded slot would follow the pick and not fit the cycle.
@@ -237,14 +273,14 @@ module zam_tracker
 
   // ENTRY RAM
   always_comb begin
-    write_row.line_addr   = second_req_q.line_addr;
-    write_row.word        = second_req_q.word;
-    write_row.byte_offset = second_req_q.byte_offset;
-    write_row.size        = second_req_q.size;
-    write_row.op_class    = second_req_q.op_class;
-    write_row.fp_op       = second_req_q.fp_op;
-    write_row.fp_fmt      = second_req_q.fp_fmt;
-    write_row.compare     = second_req_q.compare & size_mask(second_req_q.size);
+    write_row.line_addr   = link_req_q.line_addr;
+    write_row.word        = link_req_q.word;
+    write_row.byte_offset = link_req_q.byte_offset;
+    write_row.size        = link_req_q.size;
+    write_row.op_class    = link_req_q.op_class;
+    write_row.fp_op       = link_req_q.fp_op;
+    write_row.fp_fmt      = link_req_q.fp_fmt;
+    write_row.compare     = link_req_q.compare & size_mask(link_req_q.size);
   end
 
   // The RAM address leaves look_group only in cycles without a read, which
@@ -260,7 +296,7 @@ module zam_tracker
       .rd_addr_i(entry_read_group),
       .rd_data_o(read_row),
       .wr_en_i  (link),
-      .wr_addr_i(second_req_q.entry),
+      .wr_addr_i(link_req_q.entry),
       .wr_data_i(write_row),
       .wr_mask_i('1)
   );
@@ -339,7 +375,8 @@ module zam_tracker
   end
 
   assign victim.free_valid = pass.retire_valid && !younger_pass
-      && !chain_valid[pass.retire_slot] && !first_pass_owed_o[pass.retire_slot];
+      && !chain_valid[pass.retire_slot] && !first_pass_owed_o[pass.retire_slot]
+      && !link_pending[pass.retire_slot];
   assign victim.free_slot = pass.retire_slot;
 
   // REFILL

@@ -210,11 +210,11 @@ module zam_tb_coverage
         size_of[entry]   <= tb_top.u_dut.u_ingress.capture_size_q;
       end
       if (tb_top.u_dut.u_tracker.link) begin
-        entry = tb_top.u_dut.u_tracker.second_req_q.entry;
-        store_of[entry] <= tb_top.u_dut.u_tracker.second_req_q.store;
-        request_cov.sample(opcode_of[entry], size_of[entry], tb_top.u_dut.u_tracker.second_hit_q);
+        entry = tb_top.u_dut.u_tracker.link_req_q.entry;
+        store_of[entry] <= tb_top.u_dut.u_tracker.link_req_q.store;
+        request_cov.sample(opcode_of[entry], size_of[entry], tb_top.u_dut.u_tracker.link_hit_q);
         if (opcode_of[entry] inside {ZAM_OP_STORE, ZAM_OP_LOAD}) begin
-          function_cov.sample(func_of[entry], tb_top.u_dut.u_tracker.second_hit_q);
+          function_cov.sample(func_of[entry], tb_top.u_dut.u_tracker.link_hit_q);
         end
       end
     end

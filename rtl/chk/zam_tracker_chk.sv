@@ -23,7 +23,10 @@ module zam_tracker_chk
     input zam_slot_t                  hit_mark_slot_i,
     input logic                       free_mark_i,
     input zam_slot_t                  free_mark_slot_i,
+    input logic                       step_i,
     input logic                       link_valid_i,
+    input zam_line_addr_t             link_line_addr_i,
+    input logic                       link_hit_i,
     input zam_slot_t                  link_slot_i,
     input logic                       victim_req_i,
     input logic                       victim_grant_i,
@@ -156,18 +159,30 @@ module zam_tracker_chk
         linked_q[slot] <= link_valid_i && (link_slot_i == ZAM_SLOT_W'(slot));
       end
     end
-    last_line_q <= stage_line_addr_i;
+    last_line_q <= link_line_addr_i;
     last_slot_q <= link_slot_i;
   end
 
-  a_link_has_slot :
+  a_step_has_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_valid_i |-> stage_valid_i && (stage_hit_i || victim_grant_i));
+      step_i |-> stage_valid_i && (stage_hit_i || victim_grant_i));
+
+  // A3 links exactly the op that left A2, on its hit slot or its new way.
+  a_link_after_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_valid_i == $past(step_i)
+      && (!link_valid_i || ((link_line_addr_i == $past(stage_line_addr_i))
+                            && (link_hit_i == $past(stage_hit_i))
+                            && (link_slot_i == $past(stage_hit_i ? stage_slot_i : alloc_slot_i)))));
 
   a_link_hit_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_valid_i && stage_hit_i |-> (link_slot_i == stage_slot_i) &&
-      (slot_state_i[link_slot_i] != ZAM_SLOT_INVALID));
+      link_valid_i |-> slot_state_i[link_slot_i] != ZAM_SLOT_INVALID);
+
+  // The op in A3 counts as a chain, so its slot is only released with a refill.
+  a_link_not_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_valid_i && release_valid_i && (release_slot_i == link_slot_i) |-> release_refill_i);
 
   a_victim_on_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -182,18 +197,18 @@ module zam_tracker_chk
 
   a_hold_without_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      victim_req_i && !victim_grant_i |-> !link_valid_i && !chain_ready_i);
+      victim_req_i && !victim_grant_i |-> !step_i && !chain_ready_i);
 
   a_hold_on_clash :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clash |-> !link_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clash |-> !step_i);
 
   a_clash_then_miss :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clash |=> stage_valid_i && !stage_hit_i);
 
-  // A2 takes one op per cycle, so a link frees the stage for the next op.
+  // A2 takes one op per cycle, so a step to A3 frees it for the next op.
   a_back_to_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !stage_valid_i || link_valid_i |-> chain_ready_i);
+      !stage_valid_i || step_i |-> chain_ready_i);
 
   a_stage_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -212,7 +227,7 @@ module zam_tracker_chk
 
   a_look_advance :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      look_advance_i == (!stage_valid_i || link_valid_i));
+      look_advance_i == (!stage_valid_i || step_i));
 
   a_hit_mark :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -233,8 +248,8 @@ module zam_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_req_i |-> named_valid_q && (named_set_q == zam_set_of(stage_line_addr_i)));
 
-  // A slot marked free is idle in the next cycle unless an op links into it
-  // in the marking cycle.
+  // A slot marked free is idle in the next cycle unless an op in A2 hits it
+  // in the marking cycle. That op is in A3 in the next cycle.
   logic      free_mark_q;
   zam_slot_t free_mark_slot_q;
   logic      free_linked_q;
@@ -242,7 +257,7 @@ module zam_tracker_chk
   always_ff @(posedge clk_i) begin
     free_mark_q      <= rst_ni && free_mark_i;
     free_mark_slot_q <= free_mark_slot_i;
-    free_linked_q    <= link_valid_i && (link_slot_i == free_mark_slot_i);
+    free_linked_q    <= hit_mark_i && (hit_mark_slot_i == free_mark_slot_i);
   end
 
   a_free_mark :
@@ -272,7 +287,8 @@ module zam_tracker_chk
   a_free_mark_last_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       free_mark_i == (retire_valid_i && (inflight_q[retire_slot_i] == 4'd1)
-                      && !chain_nonempty_i[retire_slot_i] && !first_pass_owed_i[retire_slot_i])
+                      && !chain_nonempty_i[retire_slot_i] && !first_pass_owed_i[retire_slot_i]
+                      && !(link_valid_i && (link_slot_i == retire_slot_i)))
       && (!free_mark_i || free_mark_slot_i == retire_slot_i));
 
   a_free_mark_no_issue :
@@ -281,7 +297,7 @@ module zam_tracker_chk
 
   a_one_line_one_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_valid_i && last_link_q && (stage_line_addr_i == last_line_q) |->
+      link_valid_i && last_link_q && (link_line_addr_i == last_line_q) |->
       link_slot_i == last_slot_q);
 
   a_append_on_link :
@@ -451,7 +467,8 @@ module zam_tracker_chk
     a_busy_definition :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         slot_busy_i[slot] == (chain_nonempty_i[slot] || !inflight_zero_i[slot] ||
-                              first_pass_owed_i[slot]));
+                              first_pass_owed_i[slot] ||
+                              (link_valid_i && (link_slot_i == ZAM_SLOT_W'(slot)))));
   end
 
   for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held
@@ -476,7 +493,8 @@ module zam_tracker_chk
 
   a_release_refill_chain :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid_i |-> release_refill_i == chain_nonempty_i[release_slot_i]);
+      release_valid_i |-> release_refill_i == (chain_nonempty_i[release_slot_i] ||
+                                               (link_valid_i && (link_slot_i == release_slot_i))));
 
   // REFILL REQUEST
   zam_handshake_chk #(
@@ -493,7 +511,7 @@ module zam_tracker_chk
   a_reset_quiet :
   assert property (@(posedge clk_i)
       !rst_ni |-> !chain_ready_i && !victim_req_i && !alloc_valid_i && !append_valid_i &&
-      !link_valid_i && !look_hold_valid_i && !look_next_valid_i && !hit_mark_i &&
+      !step_i && !link_valid_i && !look_hold_valid_i && !look_next_valid_i && !hit_mark_i &&
       !issue_valid_i && !pass_valid_i && !refill_valid_i);
 
 endmodule
@@ -518,7 +536,10 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .hit_mark_slot_i   (victim.append_slot),
     .free_mark_i       (victim.free_valid),
     .free_mark_slot_i  (victim.free_slot),
+    .step_i            (step),
     .link_valid_i      (link),
+    .link_line_addr_i  (link_req_q.line_addr),
+    .link_hit_i        (link_hit_q),
     .link_slot_i       (link_slot),
     .victim_req_i      (victim.req_valid),
     .victim_grant_i    (victim.grant),

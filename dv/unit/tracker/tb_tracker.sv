@@ -522,6 +522,7 @@ module tb_tracker;
     staged = 1'b0;
     have_last = 1'b0;
     last_link_valid = 1'b0;
+    link_due = 1'b0;
     look_prev_advance = 1'b0;
     look_prev_hold_valid = 1'b0;
     look_prev_next_valid = 1'b0;
@@ -899,9 +900,13 @@ module tb_tracker;
   endtask
 
   // APPEND CHECK
-  // The tracker looks the line up one cycle before it links, so its view of
-  // the op is checked against this directory in the link cycle. A hit whose
-  // slot is released without refill in this cycle may already be gone here.
+  // The tracker looks the line up in A1 and settles the slot in A2, so its
+  // view of the op is checked against this directory in A2. A hit whose slot
+  // is released without refill in this cycle may already be gone here. The op
+  // links from A3 in the next cycle, and the model counts it as linked from A2.
+  bit link_due = 1'b0;
+  zam_entry_t link_due_entry;
+  zam_slot_t link_due_slot;
   bit last_link_valid = 1'b0;
   zam_line_addr_t last_link_line;
   zam_slot_t last_link_slot;
@@ -978,7 +983,18 @@ module tb_tracker;
     bit link_now;
     bit hold;
     handshake = chain.valid && chain.ready;
-    link_now = merge.append_valid;
+    link_now = u_tracker.step;
+
+    // the op that left A2 in the previous cycle links now
+    expect_true(merge.append_valid == link_due, "link not one cycle after A2");
+    if (link_due && merge.append_valid) begin
+      expect_true(merge.append_req.entry == link_due_entry && merge.append_slot == link_due_slot,
+                  $sformatf("A3 links entry %0d to slot %0d, expected entry %0d on slot %0d",
+                            merge.append_req.entry, merge.append_slot, link_due_entry,
+                            link_due_slot));
+    end
+    expect_true(perf_ops == link_due, "op event mismatch");
+    perf_ops_count += int'(perf_ops);
     hold = 1'b0;
     hit = 1'b0;
     slot = '0;
@@ -1008,8 +1024,6 @@ module tb_tracker;
     if (hold) hold_cycles++;
     expect_true(perf_set_full_hold == hold, "set-full hold event mismatch");
     perf_hold_count += int'(perf_set_full_hold);
-    expect_true(perf_ops == link_now, "op event mismatch");
-    perf_ops_count += int'(perf_ops);
     perf_merged_count += int'(perf_merged);
 
     check_snapshot_sets(hold, link_now, slot);
@@ -1047,7 +1061,7 @@ module tb_tracker;
       op_t op;
       zam_slot_t target;
       op = staged_op;
-      target = u_tracker.link_slot;
+      target = u_tracker.step_slot;
       if (dir.alloc_valid) begin
         expect_true(target == dir.alloc_slot, "miss linked away from its new way");
       end else begin
@@ -1068,7 +1082,10 @@ module tb_tracker;
     end
     last_link_valid = link_now;
     last_link_line  = staged_op.line;
-    last_link_slot  = u_tracker.link_slot;
+    last_link_slot  = u_tracker.step_slot;
+    link_due = link_now;
+    link_due_entry = staged_op.entry;
+    link_due_slot = u_tracker.step_slot;
 
     if (handshake) begin
       op_t op;
@@ -1301,7 +1318,8 @@ module tb_tracker;
   endfunction
 
   function automatic bit quiet();
-    if (presenting || staged || script.size() > 0 || pool.size() != ZAM_ENTRIES) return 1'b0;
+    if (presenting || staged || link_due || script.size() > 0 || pool.size() != ZAM_ENTRIES)
+      return 1'b0;
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
       if (recall_phase[slot] != 0 || expect_refill[slot]) return 1'b0;
     end
@@ -1837,9 +1855,11 @@ module tb_tracker;
                  cover_bypass, cover_taken, cover_released);
         $display("append: %0d clashes in A2, %0d same-line pairs, %0d victims over lines",
                  cover_clash, same_line_pairs, allocations_over_valid);
+        $display("append: %0d refills for an op in A3 alone", cover_link_refill);
         expect_true(cover_bypass >= 30 && same_line_pairs >= 30, "too few same-line pairs");
         expect_true(cover_taken > 0, "no hit on a way taken in the same cycle");
         expect_true(cover_released > 0 && cover_clash > 0, "no release meeting the append stage");
+        expect_true(cover_link_refill > 0, "no release meeting an op in A3");
         return ACT_DONE;
       end
     endcase
@@ -1909,6 +1929,7 @@ module tb_tracker;
   int cover_refill_read = 0;
   int cover_forward = 0;
   int cover_full = 0;
+  int cover_link_refill = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1926,6 +1947,9 @@ module tb_tracker;
       cover_refill_read += int'(u_tracker.refill_read);
       cover_forward += int'(u_combiner.u_merge.fold_valid_q && u_combiner.u_merge.fold_forward_q);
       cover_full += int'(merge.merge && (merge.merge_index == 2'd3));
+      cover_link_refill += int'(residency.release_valid && residency.release_refill &&
+                                merge.append_valid && (u_tracker.link_slot == residency.release_slot) &&
+                                !u_tracker.chain_valid[residency.release_slot]);
     end
   end
 
