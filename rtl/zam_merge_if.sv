@@ -15,7 +15,7 @@ interface zam_merge_if
   logic                      close_valid;
   zam_slot_t                 close_slot;
   logic                      close_last;   // the issued group is the tail of its slot
-  logic                      close_append;  // the issue closes the group the append would join
+  logic                      close_append;  // the slot of the append may issue its tail group
   /* verilator lint_off UNUSEDSIGNAL */
   // The issued group number and the busy vector are read by checkers only.
   zam_entry_t                close_group;

@@ -74,7 +74,7 @@ module zam_tracker
   zam_slot_t                    issue_slot;
   zam_entry_t                   issue_group;
   logic                         issue_last;
-  logic                         issue_append;
+  logic                         append_ready;
   logic         [ZAM_SLOTS-1:0] issue_busy;
   logic                         refill_read;
   zam_slot_t                    refill_slot;
@@ -246,7 +246,7 @@ module zam_tracker
       .issue_grant_o    (issue_grant),
       .issue_group_o    (issue_group),
       .issue_last_o     (issue_last),
-      .issue_append_o   (issue_append),
+      .append_ready_o   (append_ready),
       .slot_busy_o      (issue_busy),
       .inflight_zero_o  (inflight_zero_o),
       .first_pass_owed_o(first_pass_owed_o)
@@ -266,7 +266,7 @@ module zam_tracker
   assign merge.close_valid = issue_valid;
   assign merge.close_slot = issue_slot;
   assign merge.close_last = issue_last;
-  assign merge.close_append = issue_valid && issue_append;
+  assign merge.close_append = append_ready;
   assign merge.close_group = look_group;
   assign merge.read_valid = issue_valid;
   assign merge.read_group = look_group;

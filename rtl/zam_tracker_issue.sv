@@ -15,7 +15,7 @@ module zam_tracker_issue
     // LINK FROM THE APPEND STAGE
     input logic                      link_valid_i,
     input zam_slot_t                 link_slot_i,
-    input logic      [ZAM_SLOTS-1:0] append_slot_i,  // decoded slot of the op in A2
+    input logic      [ZAM_SLOTS-1:0] append_slot_i,  // decoded slot of the op in A3
 
     // SLOT CONDITIONS
     input zam_slot_state_e [     ZAM_SLOTS-1:0] slot_state_i,
@@ -33,7 +33,7 @@ module zam_tracker_issue
     output logic       [ZAM_SLOTS-1:0] issue_grant_o,
     output zam_entry_t                 issue_group_o,  // head group of the winner
     output logic                       issue_last_o,  // the winner's head group is its tail
-    output logic                       issue_append_o,  // and the op in A2 links to that slot
+    output logic                       append_ready_o,  // slot of the op in A3 asks with its tail
 
     // PER-SLOT STATUS
     output logic [ZAM_SLOTS-1:0] slot_busy_o,
@@ -56,7 +56,6 @@ module zam_tracker_issue
     zam_slot_t  slot;
     zam_entry_t group;
     logic       last;
-    logic       append;
   } winner_t;
 
   // Requests below a node, by rank. An owed request above the pointer ranks
@@ -187,7 +186,6 @@ module zam_tracker_issue
       assign member_leaf[member].winner.slot = ZAM_SLOT_W'(SLOT);
       assign member_leaf[member].winner.group = chain_head_i[SLOT];
       assign member_leaf[member].winner.last = chain_single_i[SLOT];
-      assign member_leaf[member].winner.append = chain_single_i[SLOT] && append_slot_i[SLOT];
     end
 
     assign member_tree = member_tree_of(member_leaf);
@@ -211,7 +209,11 @@ module zam_tracker_issue
   assign issue_slot_o = winner.slot;
   assign issue_group_o = winner.group;
   assign issue_last_o = root.rank.any && winner.last;
-  assign issue_append_o = root.rank.any && winner.append;
+
+  // The merge takes this in place of the winner, so it does not wait for the
+  // arbiter. It is a superset of an issue that closes the tail group of the
+  // op in A3, and it only costs a merge when another slot wins.
+  assign append_ready_o = |(ready & chain_single_i & append_slot_i);
 
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_grant
     assign issue_grant_o[slot] = root.rank.any && group_lead[slot/GROUP_SLOTS] &&

@@ -95,7 +95,7 @@ module zam_tracker_fv
       .issue_grant_o    (issue_grant),
       .issue_group_o    (issue_group),
       .issue_last_o     (),
-      .issue_append_o   (),
+      .append_ready_o   (),
       .slot_busy_o      (slot_busy),
       .inflight_zero_o  (inflight_zero),
       .first_pass_owed_o(first_pass_owed)

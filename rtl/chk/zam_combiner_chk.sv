@@ -87,7 +87,8 @@ module zam_combiner_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       append_valid_i && append_first_i |-> slot_open == '0);
 
-  // The decoded close of the appending slot agrees with the close by slot.
+  // An issue that closes the group of the appending slot is always flagged.
+  // The flag may also be raised without that issue.
   logic [ZAM_OPEN_GROUPS-1:0] closing;
 
   for (genvar index = 0; index < ZAM_OPEN_GROUPS; index++) begin : g_closing
@@ -96,7 +97,7 @@ module zam_combiner_chk
 
   a_close_append :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      append_valid_i && (slot_open != '0) |-> close_append_i == ((slot_open & closing) != '0));
+      append_valid_i && ((slot_open & closing) != '0) |-> close_append_i);
 
   a_merge_not_closing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
