@@ -72,13 +72,17 @@ or request (last fill beat, write-back reaching the LLC, acknowledge, op
 arrival). Victim choice and the issue arbiter are free choices among the legal
 ones, so the model covers every pLRU and arbiter policy.
 
-- Append stage: lookup, victim choice among ways that are not busy, the
+- Append stage, A2: lookup, victim choice among ways that are not busy, the
   victim's address into the table at once, and a hold of the op when no way
   is free or the table has no entry for a victim. A held op stops arrivals.
   An op that hits a slot in the cycle its recall readout releases it without
   a refill is held too, so it looks the line up again in the next cycle. A
   recall accepted in the cycle of a victim choice is looked up after that
   choice, as the RTL lookup two cycles later would be.
+- Append stage, A3: an op with a hit or a granted way moves from A2 to A3 and
+  links into its slot's chain at the end of the next cycle. A3 never holds.
+  Until it has linked, the op counts as a chain of its slot, so victim choice
+  skips the slot and a recall readout in that cycle refills it.
 - Issue: one group per cycle from the ready slots. A slot whose first pass
   is owed wins. A recall blocks the slot unless its first pass is owed.
 - RMW pipeline: bank read, execute and write stages, a per-slot count of
@@ -91,7 +95,7 @@ ones, so the model covers every pLRU and arbiter policy.
   zero pass count, issue bubbles while the slot's fill words or victim
   readout are outstanding, a readout bubble, write-back, response after the
   acknowledge. The readout returns the slot to need-fill when ops are linked
-  to it and frees it otherwise.
+  to it or the op in A3 links to it, and frees it otherwise.
 - Home node and LLC: recall only of a line whose fill has completed, fills and
   acknowledges in any later cycle, "written back" taken as the release of the
   line.
@@ -140,7 +144,8 @@ Both models check the following properties, except where noted.
   number, and execute checks that passes of a line run in that order. In the
   message model the chain is a count, so order holds by construction.
 - Chains (pipeline model): a line with linked ops that have not issued
-  always has a slot, so no op is left in a chain that nothing issues.
+  always has a slot, and the slot named by the op in A3 still holds its line,
+  so no op is left in a chain that nothing issues.
 - Deadlock: in the message model, every reachable state that is not quiet has
   a move, and from every reachable state all ops can complete (a rumur
   liveness property). In the pipeline model, idle cycles repeat the state, so
@@ -159,20 +164,22 @@ Covers check that the models reach the cases they are there for: a recall in
 the cycle after the last fill beat, a recall of a staged fill, a recall with
 passes in flight, a recall that crosses a write-back, a recall that hits the
 table before the victim readout, a recall while the unit's ReadUnique waits on
-``lrq`` or is filling, a second recall against one waiting chain, an op at
-the append stage that hits a slot in its recall readout cycle (once with a
-refill and once without), an acknowledge in the cycle of recall acceptance, a
-victim choice of the recalled way in the cycle of recall acceptance, and a
-held append stage. A cover that is not hit fails the run.
+``lrq`` or is filling, a second recall against one waiting chain, an op in
+A2 that hits a slot in its recall readout cycle (once with a refill and once
+without), an op in A3 in the readout cycle of its slot (the slot is
+refilled), an acknowledge in the cycle of recall acceptance, a
+victim choice of the recalled way in the cycle of recall acceptance, and an
+op held in A2. A cover that is not hit fails the run.
 
 Results
 -------
 
-Measured by ``dv/protocol/run.sh`` with rumur 2025.02.02, using all eight
-threads of a machine that other jobs kept loaded (load average near 10), so
-the times are above those of an idle machine. The pipeline model also took
-207 s on one thread, which is within the script's limit of 300 s but leaves
-little margin on a loaded two-core machine.
+Measured by ``make model`` (``dv/protocol/run.sh``) with rumur 2025.02.02,
+run under ``taskset -c 0,1``. The checker starts eight threads, which then
+share two cores of a machine that other jobs kept loaded (load average
+between 7 and 15), so the times are above those of an idle machine. The
+pipeline model also took 198 s confined to one core, which is within the
+script's limit of 300 s but leaves little margin on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -185,16 +192,23 @@ little margin on a loaded two-core machine.
    * - message
      - 672,029
      - 2,805,223
-     - 40 s
+     - 25 s
      - no error, all covers hit
    * - pipeline
-     - 2,856,030
-     - 7,837,770
-     - 108 s
+     - 3,666,534
+     - 9,843,858
+     - 100 s
      - no error, all covers hit
 
-The whole script, with the eleven switch runs, took 5 min 45 s, and every
+The whole script, with the eleven switch runs, took 3 min 35 s, and every
 switch run failed with its recorded error.
+
+The two rules for the op in A3 have no switch. We removed each of them once
+by hand from a copy of the pipeline model. Without the op in the refill
+decision, the recall readout frees the slot that the op in A3 links to in
+that cycle. Without the op in the busy ways, a miss in A2 takes the slot of
+the op in A3 as its victim. Both runs stop on the chain invariant
+(``a linked op has a slot``) after 54,096 and 30,858 states.
 
 What the models leave out
 -------------------------
@@ -212,10 +226,12 @@ What the models leave out
   and reacquire stands for them.
 - Watchers and wakes, poison and ECC, barriers, resets and the CSRs.
 - Latency budgets, such as the 48 cycles of a recall.
-- The victim snapshot and the two append stages. The model looks the line up
-  and chooses the victim in one stage from the state of the current cycle. A
-  way that a recall releases without a refill is offered in the next cycle,
-  one cycle earlier than in the RTL (Architecture, section Victim stage).
+- The victim snapshot and A1. The model looks the line up and chooses the
+  victim in A2 from the state of the current cycle. A way that a recall
+  releases without a refill is offered in the next cycle, one cycle earlier
+  than in the RTL (Architecture, section Victim stage). The free mark of a
+  retiring pass is left out too, because the model derives busy ways from
+  the state of the current cycle.
 - More than one set, four recall entries and the full table. Other sizes
   were run once by hand and found no error, though some covers are out of
   reach at those sizes: the pipeline model with one way and two lines (five
@@ -265,10 +281,11 @@ interface specification.
    answered "written back" after the victim's acknowledge and the watchers
    get EVICT.
 9. The recall readout decides on a refill from the ops already linked to the
-   slot. An op that hits the slot at the append stage in the readout cycle
-   links only when the slot is refilled. When the slot is released without a
-   refill, the op does not link, loses its hit and looks the line up again in
-   the next cycle, where it misses and takes a new slot.
+   slot and the op in A3, which links in the readout cycle into the refilled
+   slot. An op that hits the slot in A2 in the readout cycle moves to A3 only
+   when the slot is refilled. When the slot is released without a refill,
+   the op stays in A2, loses its hit and looks the line up again in the next
+   cycle, where it misses and takes a new slot.
 10. The first-pass-owed bit is set when the last fill beat is accepted and
     cleared when the slot's first group issues. The recall readout waits for
     the bit to clear and for the slot's pass count to reach zero. Because the
@@ -289,9 +306,10 @@ interface specification.
     acknowledged. The message model found this case. It also passes when
     such an entry changes to "written back", so either rule is safe, but the
     specification must pick one.
-15. A way is busy for victim choice while it has a chain, a pass in flight,
-    a fill (need-fill, filling or staged), a recall, or an owed victim
-    readout. The victim's address enters the table at victim choice.
+15. A way is busy for victim choice while it has a chain, an op in A3, a
+    pass in flight, a fill (need-fill, filling or staged), a recall, or an
+    owed victim readout. The victim's address enters the table at victim
+    choice.
 16. Fill words for a slot are written only after its victim readout is
     complete, and no readout or fill write happens on a slot with passes in
     flight.
@@ -378,13 +396,13 @@ Each row names the directed top-level test that must cover the case.
        after the acknowledge, and V's ReadUnique follows it.
    * - ``RELEASE_CLASH_RETRIES``
      - pipeline
-     - An op on L hits L's slot and links in the cycle the recall readout of L
-       releases the slot without a refill. The op is left in a chain that no
-       slot holds, which the chain invariant reports (or, without it, a
-       deadlock).
+     - An op on L hits L's slot in A2 and moves to A3 in the cycle the
+       recall readout of L releases the slot without a refill. The op in A3
+       names a slot that no longer holds L, which the chain invariant
+       reports.
      - ``append_in_recall_readout_cycle``
      - Recall of L with an empty chain, and a request on L timed to reach
-       the append stage in the readout cycle. The request takes a new slot,
+       A2 in the readout cycle. The request takes a new slot,
        its ReadUnique follows the recall response, and it completes after
        reacquire.
    * - ``CHOICE_BEFORE_RECALL``

@@ -16,7 +16,7 @@ const
   PASSES_MAKE_WAY_BUSY: true;   -- passes in flight block victim choice and readout
   FILL_WAITS_FOR_READOUT: true; -- fill words wait for the victim readout
   VICTIM_ENTERS_TABLE: true;    -- victim address enters the table at choice, not at readout
-  RELEASE_CLASH_RETRIES: true;  -- a hit on a slot released without refill does not link
+  RELEASE_CLASH_RETRIES: true;  -- a hit on a slot released without refill does not move to A3
   CHOICE_BEFORE_RECALL: true;   -- a victim choice in a recall's acceptance cycle evicts first
   ACK_SEES_NEW_RECALL: true;    -- an acknowledge completes a recall accepted in its cycle
 
@@ -37,7 +37,7 @@ const
   PORT_LAST_BEAT: 1;            -- + MSHR
   PORT_WRITE_BACK: PORT_LAST_BEAT + READ_MSHRS;  -- + line, write-back reaches the LLC
   PORT_ACK: PORT_WRITE_BACK + NUM_LINES;         -- + line
-  PORT_ARRIVE: PORT_ACK + NUM_LINES;             -- + line, request at the append stage
+  PORT_ARRIVE: PORT_ACK + NUM_LINES;             -- + line, request at A2
   PORT_EVENTS: PORT_ARRIVE + NUM_LINES;
 
   -- Bank ports taken by other traffic
@@ -122,8 +122,11 @@ var
 
   appended: array [LineId] of Count;    -- ops linked into a chain
   issued: array [LineId] of Count;
-  held: boolean;                         -- op waiting in the append stage
+  held: boolean;                         -- op waiting in A2
   heldLine: LineId;
+  linking: boolean;                      -- op in A3, linked at the end of the cycle
+  linkLine: LineId;
+  linkWay: WayId;
   rcqValid: boolean;
   rcqLine: LineId;
 
@@ -278,11 +281,12 @@ begin
 end;
 
 -- A way is busy while it has a chain, a pass in flight, a fill, a recall or
--- a readout.
+-- a readout. The op in A3 counts as a chain of its slot.
 function Busy(w: WayId): boolean;
 begin
   return slot[w].state = SlotNeedFill | slot[w].state = SlotFilling
          | slot[w].state = SlotStaged | ChainLength(w) > 0
+         | (linking & linkWay = w)
          | (PASSES_MAKE_WAY_BUSY & slot[w].passes > 0)
          | DrainOn(w) | slot[w].victimOut;
 end;
@@ -390,7 +394,7 @@ begin
   return Holds(w, l);
 end;
 
--- The op at the append stage misses and finds a way it may take.
+-- The op in A2 misses and finds a way it may take.
 function Allocates(p: PortEvent; var w: WayId): boolean;
 var l: LineId;
 var v: WayId;
@@ -634,7 +638,7 @@ begin
     end;
   end;
 
-  -- APPEND STAGE
+  -- A2
   appendValid := false;
   if held then
     appendValid := true;
@@ -732,12 +736,14 @@ begin
     assert slot[w].passed "acquisition ended without a pass";
     assert TableEntries() < PENDING_WRITE_BACKS "no table entry for recall readout";
 
-    -- The refill decision counts linked ops only. An op at the append stage
-    -- that hit this slot is dropped from it when there is no refill.
-    chained := ChainLength(w) > 0;
+    -- The refill decision counts the linked ops and the op in A3. An op in
+    -- A2 that hit this slot is dropped from it when there is no refill.
+    chained := ChainLength(w) > 0 | (linking & linkWay = w);
+    cover "op in A3 in the readout cycle of its slot, slot refilled"
+      linking & linkWay = w & chained;
     if appendValid & hit & hitWay = w then
-      cover "op appended in the readout cycle of a refilled slot" chained;
-      cover "op at the append stage loses its slot to the readout" !chained;
+      cover "op in A2 hits a slot refilled in its readout cycle" chained;
+      cover "op in A2 loses its slot to the readout" !chained;
       clash := RELEASE_CLASH_RETRIES & !chained;
     end;
     cover "recall readout leaves a chain" chained;
@@ -780,7 +786,15 @@ begin
     end;
   end;
 
-  -- APPEND
+  -- A3 LINK
+  if linking then
+    appended[linkLine] := appended[linkLine] + 1;
+  end;
+  linking := false;
+  undefine linkLine;
+  undefine linkWay;
+
+  -- A2 TO A3
   -- A clash holds the op, which looks the line up again in the next cycle,
   -- misses and asks for a victim.
   if appendValid then
@@ -788,7 +802,9 @@ begin
       held := true;
       heldLine := appendLine;
     elsif hit then
-      appended[appendLine] := appended[appendLine] + 1;
+      linking := true;
+      linkLine := appendLine;
+      linkWay := hitWay;
       held := false;
       undefine heldLine;
     elsif allocate then
@@ -825,7 +841,9 @@ begin
       slot[vw].tag := appendLine;
       slot[vw].firstOwed := false;
       slot[vw].passed := false;
-      appended[appendLine] := appended[appendLine] + 1;
+      linking := true;
+      linkLine := appendLine;
+      linkWay := vw;
       held := false;
       undefine heldLine;
     else
@@ -951,7 +969,7 @@ end;
 
 function AllOpsDone(): boolean;
 begin
-  if opsLeft > 0 | held then
+  if opsLeft > 0 | held | linking then
     return false;
   end;
   for l: LineId do
@@ -1006,11 +1024,13 @@ invariant "one slot per line"
     -> slot[w].tag != slot[v].tag
   end end;
 
+-- The op in A3 counts as linked to the slot it names.
 invariant "a linked op has a slot"
-  forall l: LineId do
-    appended[l] != issued[l]
-    -> exists w: WayId do slot[w].state != SlotInvalid & slot[w].tag = l end
-  end;
+  (forall l: LineId do
+     appended[l] != issued[l]
+     -> exists w: WayId do slot[w].state != SlotInvalid & slot[w].tag = l end
+   end)
+  & (linking -> (slot[linkWay].state != SlotInvalid & slot[linkWay].tag = linkLine));
 
 invariant "home node knows the holder"
   forall l: LineId do
@@ -1094,6 +1114,9 @@ begin
   end;
   held := false;
   undefine heldLine;
+  linking := false;
+  undefine linkLine;
+  undefine linkWay;
   rcqValid := false;
   undefine rcqLine;
   opsLeft := UNIT_OPS;
