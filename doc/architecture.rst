@@ -143,7 +143,7 @@ Whether a link joins the tail group or opens a new one is decided in the same cy
 
 The arbiter splits the 128 slots into eight groups of 16. Each group has its own round-robin pointer, and a round-robin pointer over the eight groups picks among groups with a request. Both levels work in the same cycle on the OR of each group's requests. A group pointer moves only when its group wins, so a slot that keeps requesting is served within 128 issues while no first pass is owed. The first-pass-owed filter is applied to the whole request vector before both levels. Both levels are built as one select tree, in which each node ranks its halves by owed request and by position against the pointers, so the winner's slot and head group come out of the tree and the chain reads the head group from it.
 
-The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. The merge decision does not wait for the arbiter. The tracker keeps the A3 slot decoded in flops, and the op opens a new group whenever its slot requests issue with a single group in that cycle (``close_append``). Every issue that closes the group the op would join is covered, because such a slot must request. The rule costs a merge only when another slot wins, and it keeps the directory state and the arbiter off the path through the merge decision into the chain.
+The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. The merge decision does not wait for the arbiter. The tracker keeps the A3 slot decoded in flops, and the op opens a new group whenever its slot requests issue with a single group in that cycle (``close_append``). Every issue that closes the group the op would join is covered, because such a slot must request. The rule costs a merge when another slot wins, and when a bubble request or a refill read gates the issue after the pick. The op then opens a new group behind the open one, which only makes the groups smaller. The rule keeps the arbiter off the path through the merge decision into the chain. The request vector still reads the slot state and the recall block, which come from flops.
 
 Reset, a bubble request and a refill read gate the issue after the pick, to keep the reset port off the arbiter. Ready flops and the record of the last link are reset to zero.
 

@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Row 23 was found by a review of the move of the poisoned-fill reports into the fill engine, in queue logic that the move carried over unchanged. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``) and the unit syntheses (``syn/synth.sh``).
+Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Row 23 was found by a review of the move of the poisoned-fill reports into the fill engine, in queue logic that the move carried over unchanged. Rows 24 and 25 were found by a review of the third append cycle and of the merge rule that came with it, and both are faults of the text only. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``) and the unit syntheses (``syn/synth.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -128,3 +128,13 @@ Each fault below was shown with a concrete case against the architecture before 
      - wrong report
      - Each bank holds nine reports, one more than half of the bound, so the bank being read has room for a push in the cycle it is popped.
      - Unit test ``tb_fill_poison`` (the 16-cycle case, and random traffic that reaches 15 waiting reports with two arrivals about 100 times per seed). It fails on the banks of eight with ``a_poison_room`` in the 16th cycle. Top-level tests ``poison_fill_lanes`` and ``poison_random_mix``.
+   * - 24
+     - The Issue section said that the merge rule of the third append cycle keeps the directory state off the path through the merge decision into the chain. ``close_append`` is built from the issue request vector, which reads the slot state and the recall block.
+     - wrong text
+     - The text says that the rule keeps the arbiter off the path, and that the request vector still reads the slot state and the recall block from flops.
+     - Whole-block run ``make synth-hier``, worst paths of the tracker and the combiner.
+   * - 25
+     - Slot S has one ready group G, an op on G's word is in A3 and a bubble request gates the issue in that cycle. ``close_append`` is raised, so the op opens a new group behind G although G stays open. The text said the rule costs a merge only when another slot wins.
+     - wrong text, fewer merges under bubbles
+     - The text and the RTL comment name both cases, another slot winning and an issue gated after the pick. Results stay correct, because the op only opens a new group.
+     - Combiner checker (``close_append`` covers every issue that closes the tail group). Tracker unit test (hot word at 1.000 ops per cycle with merging on). Top-level test ``hot_counter`` (0.95 responses per cycle).

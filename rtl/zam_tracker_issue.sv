@@ -212,7 +212,8 @@ module zam_tracker_issue
 
   // The merge takes this in place of the winner, so it does not wait for the
   // arbiter. It is a superset of an issue that closes the tail group of the
-  // op in A3, and it only costs a merge when another slot wins.
+  // op in A3. It costs a merge when another slot wins or the issue is gated
+  // after the pick, and the op then opens a new group.
   assign append_ready_o = |(ready & chain_single_i & append_slot_i);
 
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_grant
