@@ -91,9 +91,9 @@ The table helpers rest on two records kept by the harness:
 
 A way held back by the table is pending and blocked by its recorded entry, which is valid and holds the way's line. An entry blocks a way of the tracked set only as the recorded entry of that way, and holds the tracked line exactly when it is the recorded entry of the line. While the line is in the table, every way that has it is draining, owed a refill or held back by the table, and the line is neither the candidate, nor in the request register, nor open. An earlier form of these helpers had no records and stated the same rules over all 32 entries (at most one entry blocks a way, at most one entry holds the line).
 
-A first group of helpers states that the choices of the units land on a requester: the round-robin pick of the MSHR file takes an eligible slot, the victim way is free in the snapshot, the table allocates only free entries, the MSHR file names a free MSHR when it finds one, and a blocked allocation or refill names a matching entry. These hold in every state, whatever the registers contain, and every later run except ``fill_unique`` assumes them.
+A first group of helpers states that the choices of the units land on a requester: the round-robin pick of the MSHR file takes an eligible slot, the victim way is free in the snapshot, the table allocates only free entries, the MSHR file names a free MSHR when it finds one, and a blocked allocation or refill names a matching entry. These hold in every state, whatever the registers contain. No later run assumes them. None needs them, and with them assumed ``fill_line_entry`` took 89 seconds instead of 20 on two cores.
 
-Proved together in one induction, the helpers of the first version of this harness, which read the ways live, had not finished after 10 minutes, with yices or with bitwuzla, on the loaded machine. The proof is therefore split into seven steps, run from the same harness and chosen by its ``STEP`` parameter. Each step asserts one group and assumes only the groups of the earlier steps, so no step rests on what it proves. A later group is left out of the earlier steps, not assumed.
+Proved together in one induction, the helpers of the first version of this harness, which read the ways live, had not finished after 10 minutes, with yices or with bitwuzla, on the loaded machine. The proof is therefore split into seven steps, run from the same harness and chosen by its ``STEP`` parameter. Each step asserts one group and assumes only groups of earlier steps (all of them except the choice helpers), so no step rests on what it proves. A later group is left out of the earlier steps, not assumed.
 
 The table-wait and table-entry steps are split again to keep every run well inside the time limit. Each of their runs asserts one helper, or one slice of its ways or entries (``GROUP``, ``PART`` and ``PARTS``), and assumes every helper of its own step in the cycle before only. A register holds whether they all held. Together the runs of a step show that the whole step is inductive, and no run assumes a helper of its own step in the cycle that it checks.
 
@@ -129,7 +129,7 @@ The steps run in this order: ``fill_choice``, ``fill_bookkeeping``, ``fill_path`
 Results
 =======
 
-``make formal`` runs ``dv/formal/run.sh build/formal``. The script runs the proofs two at a time, stops each after 420 seconds and writes ``build/formal/report.txt``. It fails when a tool is missing, when sby reports anything other than PASS, or when a pass is not a complete k-induction or PDR proof. A time-out or an undecided induction step is a failure. We ran the script once on a copy whose barrier proof is undecided and once without ``yices-smt2`` on the path, and it failed both times.
+``make formal`` runs ``dv/formal/run.sh build/formal``. The script runs as many proofs at once as there are cores (``ZAM_FORMAL_JOBS`` overrides this), starting with the longest, stops each after 420 seconds and writes ``build/formal/report.txt``. It fails when a tool is missing, when sby reports anything other than PASS, or when a pass is not a complete k-induction or PDR proof. A time-out or an undecided induction step is a failure. We ran the script once on a copy whose barrier proof is undecided and once without ``yices-smt2`` on the path, and it failed both times.
 
 .. list-table::
    :header-rows: 1
@@ -143,117 +143,117 @@ Results
    * - ``barrier_release``
      - smtbmc yices
      - PASS
-     - k-induction, k = 3, unbounded
-     - 18
+     - k-induction, k = 1, unbounded
+     - 3
    * - ``recall_answer``
      - smtbmc yices
      - PASS
-     - k-induction, k = 3, unbounded
-     - 17
+     - k-induction, k = 1, unbounded
+     - 3
    * - ``watch_wake``
-     - smtbmc yices
+     - smtbmc bitwuzla
      - PASS
-     - k-induction, k = 3, unbounded
-     - 70
+     - k-induction, k = 1, unbounded
+     - 10
    * - ``tracker_order``
      - smtbmc yices
      - PASS
      - k-induction, k = 1, unbounded
-     - 20
+     - 11
    * - ``fill_choice``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 18
+     - 7
    * - ``fill_bookkeeping``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 49
+     - 12
    * - ``fill_path``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 83
+     - 26
    * - ``fill_wait_way0``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 68
+     - 18
    * - ``fill_wait_way1``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 64
+     - 16
    * - ``fill_wait_way2``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 68
+     - 21
    * - ``fill_wait_way3``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 64
+     - 21
    * - ``fill_wait_way4``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 67
+     - 17
    * - ``fill_wait_way5``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 74
+     - 17
    * - ``fill_wait_way6``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 80
+     - 18
    * - ``fill_wait_way7``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 63
+     - 19
    * - ``fill_wait_line``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 144
+     - 31
    * - ``fill_block_lower``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 94
+     - 24
    * - ``fill_block_upper``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 101
+     - 23
    * - ``fill_owed``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 82
+     - 20
    * - ``fill_table``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 132
+     - 43
    * - ``fill_line_entry``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 181
+     - 20
    * - ``fill_unique``
      - smtbmc bitwuzla
      - PASS
      - k-induction, k = 1, unbounded
-     - 32
+     - 11
 
-The times of the first four proofs are from an earlier run of the script, which took 91 seconds of wall time for them on a shared machine with a load average above 20. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
+The times are from one run of ``make formal`` on two cores with little other load, which took 203 seconds of wall time and 363 seconds of CPU time for all 22 proofs. The helpers of the barrier, recall and watch proofs make their properties 1-inductive, and yices and bitwuzla both prove them at k = 1. Bitwuzla proves the watch proof in half the time that yices takes. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
 
-The fill runs were timed in the same run of the script as the other proofs, two at a time, on a shared machine with a load average between 20 and 28 on 8 cores. That run took 14 minutes of wall time, and the other four proofs passed in it as well. Every fill run passes, so ``dv/formal/known_failures.txt`` lists none of them and the fill property rests on proved helpers only.
+Every fill run passes, so ``dv/formal/known_failures.txt`` lists none of them and the fill property rests on proved helpers only.
 
 The table-wait and table-entry steps took several tries, listed below. To find out why their induction step did not finish, we also ran the harness on a reduced copy of ``zam_pkg`` (4 sets, 4 MSHRs, 8 table entries and a 6-bit line address). No result in the table above comes from the reduced copy.
 

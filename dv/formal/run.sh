@@ -1,10 +1,11 @@
 #!/bin/bash
-# Runs every proof in this folder, two at a time, into the build folder given as $1.
+# Runs every proof in this folder, one per core, into the build folder given as $1.
 set -u
 
 build=${1:?usage: run.sh BUILD_DIR}
 here=$(cd "$(dirname "$0")" && pwd)
 limit=${ZAM_FORMAL_TIMEOUT:-420}
+jobs=${ZAM_FORMAL_JOBS:-$(nproc)}
 known=$here/known_failures.txt
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -27,6 +28,24 @@ if [ "${#proofs[@]}" -eq 0 ]; then
   exit 1
 fi
 
+# Start the longest proofs first, so that a short one finishes the run. The
+# list only sets the order, and every other proof follows in name order.
+longest=(fill_table fill_wait_line fill_path fill_block_lower fill_block_upper fill_line_entry fill_owed)
+order=()
+for name in "${longest[@]}"; do
+  [ -f "$here/$name.sby" ] && order+=("$name")
+done
+for name in "${proofs[@]}"; do
+  [[ " ${order[*]} " == *" $name "* ]] || order+=("$name")
+done
+
+if ! [[ $jobs =~ ^[1-9][0-9]*$ ]]; then
+  echo "FAIL formal: job count '$jobs' is not a positive number"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+echo "formal: ${#order[@]} proofs, $jobs at a time"
+
 run_one() {
   local name=$1
   cd "$here" && timeout "$limit" sby -f -d "$build/$name" "$name.sby" >"$build/$name.log" 2>&1
@@ -34,16 +53,17 @@ run_one() {
 }
 
 running=0
-for name in "${proofs[@]}"; do
+for name in "${order[@]}"; do
   rm -f "$build/$name.rc"
   run_one "$name" &
   running=$((running + 1))
-  if [ "$running" -ge 2 ]; then
+  if [ "$running" -ge "$jobs" ]; then
     wait -n
     running=$((running - 1))
   fi
 done
 wait
+echo "formal: proofs done after $SECONDS s"
 
 # REPORT
 # Only a PASS from sby with exit 0 counts. A time-out, an error or an

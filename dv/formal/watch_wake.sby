@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 3
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-implicit-memories --top zam_watch_fv zam_pkg.sv zam_bar_if.sv zam_direct_rsp_if.sv zam_evt_if.sv zam_free_if.sv zam_watch_if.sv zam_dir_if.sv zam_bank_if.sv zam_residency_if.sv zam_prio_arb.sv zam_find_first.sv zam_rr_arb.sv zam_fifo.sv zam_rf_1r1w.sv zam_watch_table.sv zam_fv_macros_kept.sv zam_watch_fv.sv

@@ -591,8 +591,8 @@ module zam_fill_fv
   // The proof runs in seven steps: choices that land on a requester, MSHR
   // and table bookkeeping, the fill path of the tracked set, table waits,
   // the owed and open line, table entries of the line, and the properties.
-  // Each step assumes what the earlier steps proved and leaves the later
-  // ones out, so no step rests on its own result.
+  // Each step assumes what the earlier steps proved, except the choices, and
+  // leaves the later ones out, so no step rests on its own result.
   `define ZAM_FV_CHECK(step, label, expr) \
   if (CHECK_ALL || STEP == step) begin \
     label : assert (expr); \
@@ -767,17 +767,17 @@ module zam_fill_fv
   always_comb begin
     if (rst_ni) begin
       // Choices land on a requester
-      // Left out of the property step, whose run took 15 times as long with
-      // them assumed.
-      if (CHECK_ALL || STEP < 6) begin
-        `ZAM_FV_CHECK(0, c_pick, !u_mshr.pick || u_mshr.eligible[u_mshr.pick_slot])
-        `ZAM_FV_CHECK(0, c_grant, !grant
-            || u_victim.free_any[u_victim.advance_q][u_victim.way[u_victim.advance_q]])
-        `ZAM_FV_CHECK(0, c_victim_entry, !victim_alloc || !entry_valid[victim_tag])
-        `ZAM_FV_CHECK(0, c_recall_entry, !recall_accept || !entry_valid[recall_tag])
-        `ZAM_FV_CHECK(0, c_commit_index, !commit_blocked || u_table.commit_match[u_table.commit_index])
-        `ZAM_FV_CHECK(0, c_refill_index, !refill_blocked || u_table.refill_match[u_table.refill_index])
-        `ZAM_FV_CHECK(0, c_mshr_free, !u_mshr.free_found || !mshr_valid[u_mshr.free_tag])
+      // No later step assumes them. None needs them, and with them assumed
+      // the table-entry run took four times as long.
+      if (CHECK_ALL || STEP == 0) begin
+        c_pick : assert (!u_mshr.pick || u_mshr.eligible[u_mshr.pick_slot]);
+        c_grant : assert (!grant
+            || u_victim.free_any[u_victim.advance_q][u_victim.way[u_victim.advance_q]]);
+        c_victim_entry : assert (!victim_alloc || !entry_valid[victim_tag]);
+        c_recall_entry : assert (!recall_accept || !entry_valid[recall_tag]);
+        c_commit_index : assert (!commit_blocked || u_table.commit_match[u_table.commit_index]);
+        c_refill_index : assert (!refill_blocked || u_table.refill_match[u_table.refill_index]);
+        c_mshr_free : assert (!u_mshr.free_found || !mshr_valid[u_mshr.free_tag]);
       end
 
       // MSHR and table bookkeeping
