@@ -37,11 +37,16 @@ elab:
 
 # TESTS
 # The tests are built with coverage points, which coverage reads afterwards.
-# The top-level tests start first, because theirs is the largest build.
+# Scripts start in order of their CPU time, longest first, so that no long
+# one is left alone at the end. The other scripts follow in name order.
+FIRST_TESTS := dv/run_tests.sh dv/unit/fill_engine/run.sh dv/unit/lib/run.sh \
+               dv/unit/line_buffer/run.sh dv/unit/tracker/run.sh
+
 test:
 	@mkdir -p $(BUILD)/test
 	@rm -rf $(COVERAGE_DATA)
-	@ZAM_COVERAGE_DIR=$(COVERAGE_DATA) bash dv/run_all.sh $(BUILD)/test $(UNIT_TESTS)
+	@ZAM_COVERAGE_DIR=$(COVERAGE_DATA) bash dv/run_all.sh $(BUILD)/test \
+	  $(FIRST_TESTS) $(filter-out $(FIRST_TESTS),$(UNIT_TESTS))
 
 # COVERAGE
 coverage: test
@@ -56,6 +61,7 @@ mutants:
 	MUTANT_BASE=$(abspath $(BUILD)/test) bash dv/mutants/run.sh $(BUILD)/mutants $$(cat dv/mutants/ci_units.txt)
 
 # FORMAL PROOFS
+# The proofs run ZAM_FORMAL_JOBS at a time, by default one per core.
 formal:
 	@mkdir -p $(BUILD)/formal
 	bash dv/formal/run.sh $(BUILD)/formal
@@ -109,6 +115,17 @@ soak:
 	done; \
 	echo "soak: $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# The fill engine bench runs seeds 1 to 3 in CI. This target runs it on more
+# seeds, with its random phases FILL_LENGTH times as long and every checker
+# twin on, for example make soak-fill FILL_SEEDS="21 22" FILL_LENGTH=20.
+FILL_SEEDS  ?= 1 2 3 4 5 6 7 8 9 10 11 12
+FILL_LENGTH ?= 5
+
+.PHONY: soak-fill
+soak-fill:
+	@mkdir -p $(BUILD)/soak-fill
+	ZAM_FILL_SEEDS="$(FILL_SEEDS)" ZAM_FILL_LENGTH=$(FILL_LENGTH) bash dv/unit/fill_engine/run.sh $(BUILD)/soak-fill
 
 # GATE-LEVEL CHECKS, OUTSIDE CI
 # Both read the netlist that make synth leaves, unless GATE_NETLIST names

@@ -107,7 +107,7 @@ passed_in_test_run() {
 
 # First line of a test log that says what failed
 failure_note() {
-  grep -m1 -E '^FAIL|Assertion failed|%Error|[1-9][0-9]* failed|ERROR|[Ww]atchdog|[Tt]imeout' "$1" |
+  grep -m1 -E '^(seed [0-9]+: )?FAIL|Assertion failed|%Error|[1-9][0-9]* failed|ERROR|[Ww]atchdog|[Tt]imeout' "$1" |
     cut -c1-100
 }
 

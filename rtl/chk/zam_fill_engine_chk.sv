@@ -796,6 +796,9 @@ module zam_fill_engine_chk
   // CHECK FUNCTIONS
   // The helpers are functions of the values sampled at the clock edge, so
   // they run once per cycle rather than on every change of the directory.
+  // Each one is kept out of line (no_inline_task), because Verilator
+  // otherwise copies and unrolls it at every call, which grew the C++ of the
+  // fill engine bench by two thirds and slowed its runs.
   typedef zam_slot_state_e [ZAM_SLOTS-1:0] slot_states_t;
   typedef zam_tag_t [ZAM_SLOTS-1:0] slot_tags_t;
   typedef logic [ZAM_SLOTS-1:0] slot_bits_t;
@@ -807,10 +810,12 @@ module zam_fill_engine_chk
   typedef zam_slot_t [ZAM_WB_ENTRIES-1:0] entry_slots_t;
 
   function automatic zam_slot_t way_slot_of(zam_line_addr_t line, int way);
+    /*verilator no_inline_task*/
     return {zam_set_of(line), ZAM_WAY_W'(way)};
   endfunction
 
   function automatic slot_bits_t slots_in_mshr(logic [ZAM_MSHRS-1:0] valid, mshr_slots_t slots);
+    /*verilator no_inline_task*/
     slot_bits_t in_mshr = '0;
     for (int mshr = 0; mshr < ZAM_MSHRS; mshr++) begin
       if (valid[mshr]) begin
@@ -823,6 +828,7 @@ module zam_fill_engine_chk
   // some way of the line's set has the line and is pending
   function automatic logic line_pending(zam_line_addr_t line, slot_states_t states,
                                         slot_tags_t tags, slot_bits_t waiting);
+    /*verilator no_inline_task*/
     for (int way = 0; way < ZAM_WAYS; way++) begin
       zam_slot_t way_slot = way_slot_of(line, way);
       if (states[way_slot] != ZAM_SLOT_INVALID && tags[way_slot] == zam_tag_of(
@@ -837,6 +843,7 @@ module zam_fill_engine_chk
   // some way of the line's set owes a ReadUnique for it
   function automatic logic line_owed(zam_line_addr_t line, slot_bits_t owed,
                                      slot_lines_t owed_line);
+    /*verilator no_inline_task*/
     for (int way = 0; way < ZAM_WAYS; way++) begin
       if (owed[way_slot_of(line, way)] && owed_line[way_slot_of(line, way)] == line) begin
         return 1'b1;
@@ -847,6 +854,7 @@ module zam_fill_engine_chk
 
   function automatic logic line_open(zam_line_addr_t line, logic [ZAM_MSHRS-1:0] open,
                                      mshr_lines_t open_line);
+    /*verilator no_inline_task*/
     for (int mshr = 0; mshr < ZAM_MSHRS; mshr++) begin
       if (open[mshr] && open_line[mshr] == line) begin
         return 1'b1;
@@ -858,6 +866,7 @@ module zam_fill_engine_chk
   // every way with the line is draining, owed a refill or held back
   function automatic logic line_parked(zam_line_addr_t line, slot_states_t states, slot_tags_t tags,
                                        slot_bits_t owed_refill, slot_bits_t waiting);
+    /*verilator no_inline_task*/
     for (int way = 0; way < ZAM_WAYS; way++) begin
       zam_slot_t way_slot = way_slot_of(line, way);
       if (states[way_slot] != ZAM_SLOT_INVALID && tags[way_slot] == zam_tag_of(
@@ -872,6 +881,7 @@ module zam_fill_engine_chk
 
   // Fill path of every set
   function automatic logic set_unique(slot_states_t states, slot_tags_t tags);
+    /*verilator no_inline_task*/
     for (int base = 0; base < ZAM_SLOTS; base += ZAM_WAYS) begin
       for (int first = base; first < base + ZAM_WAYS; first++) begin
         if (states[first] != ZAM_SLOT_INVALID) begin
@@ -892,6 +902,7 @@ module zam_fill_engine_chk
       logic [SNAPSHOTS-1:0] valid, logic [SNAPSHOTS-1:0][ZAM_SET_W-1:0] sets,
       logic [SNAPSHOTS-1:0][ZAM_WAYS-1:0] invalid, logic [SNAPSHOTS-1:0][ZAM_WAYS-1:0] blocked,
       zam_tag_t [SNAPSHOTS-1:0][ZAM_WAYS-1:0] tags, slot_bits_t drained_now, slot_states_t states, slot_tags_t now_tags);
+    /*verilator no_inline_task*/
     for (int snapshot = 0; snapshot < SNAPSHOTS; snapshot++) begin
       for (int way = 0; way < ZAM_WAYS; way++) begin
         zam_slot_t way_slot = {sets[snapshot], ZAM_WAY_W'(way)};
@@ -909,6 +920,7 @@ module zam_fill_engine_chk
   function automatic logic pending_kept(slot_states_t states, slot_bits_t waiting,
                                         slot_bits_t in_mshr, logic candidate,
                                         zam_slot_t candidate_at, slot_bits_t owed_refill);
+    /*verilator no_inline_task*/
     for (int index = 0; index < ZAM_SLOTS; index++) begin
       if (states[index] > ZAM_SLOT_DRAINING) begin
         return 1'b0;
@@ -924,6 +936,7 @@ module zam_fill_engine_chk
   function automatic logic candidate_kept(
       logic candidate, zam_slot_t candidate_at, zam_line_addr_t candidate_line,
       slot_states_t states, slot_tags_t tags, slot_bits_t in_mshr, slot_bits_t owed_refill);
+    /*verilator no_inline_task*/
     return !candidate || (states[candidate_at] == ZAM_SLOT_NEED_FILL && !in_mshr[candidate_at]
         && !owed_refill[candidate_at] && zam_tag_of(candidate_line) == tags[candidate_at]);
   endfunction
@@ -932,6 +945,7 @@ module zam_fill_engine_chk
                                      logic filling, zam_slot_t filling_at, slot_bits_t owed_refill,
                                      logic request, zam_line_addr_t request_line,
                                      zam_slot_t request_at);
+    /*verilator no_inline_task*/
     for (int index = 0; index < ZAM_SLOTS; index++) begin
       if (in_mshr[index] && (owed_refill[index] || !(states[index] == ZAM_SLOT_FILLING
           || (states[index] == ZAM_SLOT_NEED_FILL && filling && filling_at == zam_slot_t'(index))))) begin
@@ -945,6 +959,7 @@ module zam_fill_engine_chk
   endfunction
 
   function automatic logic refill_kept(slot_bits_t owed_refill, slot_states_t states);
+    /*verilator no_inline_task*/
     for (int index = 0; index < ZAM_SLOTS; index++) begin
       if (owed_refill[index] && states[index] != ZAM_SLOT_NEED_FILL) begin
         return 1'b0;
@@ -957,6 +972,7 @@ module zam_fill_engine_chk
   function automatic logic wait_kept(slot_bits_t waiting_table, slot_bits_t waiting,
                                      slot_entries_t blocker, logic [ZAM_WB_ENTRIES-1:0] block_valid,
                                      entry_slots_t block_slot);
+    /*verilator no_inline_task*/
     for (int index = 0; index < ZAM_SLOTS; index++) begin
       if (waiting_table[index] && (!waiting[index] || !block_valid[blocker[index]]
           || block_slot[blocker[index]] != zam_slot_t'(index))) begin
@@ -969,6 +985,7 @@ module zam_fill_engine_chk
   function automatic logic wait_line_kept(slot_bits_t waiting_table, slot_entries_t blocker,
                                           logic [ZAM_WB_ENTRIES-1:0] valid, entry_lines_t lines,
                                           slot_tags_t tags);
+    /*verilator no_inline_task*/
     for (int index = 0; index < ZAM_SLOTS; index++) begin
       if (waiting_table[index] && (!valid[blocker[index]]
           || lines[blocker[index]] != {tags[index], ZAM_SET_W'(index >> ZAM_WAY_W)})) begin
@@ -981,6 +998,7 @@ module zam_fill_engine_chk
   function automatic logic block_kept(logic [ZAM_WB_ENTRIES-1:0] block_valid,
                                       entry_slots_t block_slot, slot_bits_t waiting_table,
                                       slot_entries_t blocker);
+    /*verilator no_inline_task*/
     for (int entry = 0; entry < ZAM_WB_ENTRIES; entry++) begin
       if (block_valid[entry] && (!waiting_table[block_slot[entry]]
           || blocker[block_slot[entry]] != ZAM_WB_TAG_W'(entry))) begin
@@ -999,6 +1017,7 @@ module zam_fill_engine_chk
                                      slot_tags_t tags, slot_bits_t waiting, logic candidate,
                                      zam_line_addr_t candidate_line, logic request,
                                      zam_line_addr_t request_line);
+    /*verilator no_inline_task*/
     if (candidate && !line_owed(candidate_line, owed, owed_line)) begin
       return 1'b0;
     end
@@ -1026,6 +1045,7 @@ module zam_fill_engine_chk
   function automatic logic owed_single(slot_states_t states, slot_tags_t tags, slot_bits_t waiting,
                                        logic candidate, zam_line_addr_t candidate_line,
                                        logic request, zam_line_addr_t request_line);
+    /*verilator no_inline_task*/
     if (candidate && (line_pending(
             candidate_line, states, tags, waiting
         ) || (request && request_line == candidate_line))) begin
@@ -1037,6 +1057,7 @@ module zam_fill_engine_chk
   function automatic logic open_kept(logic [ZAM_MSHRS-1:0] open, mshr_lines_t open_line,
                                      mshr_slots_t slots, slot_bits_t owed, slot_lines_t owed_line,
                                      slot_states_t states, slot_tags_t tags);
+    /*verilator no_inline_task*/
     for (int mshr = 0; mshr < ZAM_MSHRS; mshr++) begin
       if (open[mshr]) begin
         if (line_owed(
@@ -1058,6 +1079,7 @@ module zam_fill_engine_chk
   function automatic logic table_kept(logic [ZAM_WB_ENTRIES-1:0] kept, entry_lines_t kept_line,
                                       slot_states_t states, slot_tags_t tags,
                                       slot_bits_t owed_refill, slot_bits_t waiting_table);
+    /*verilator no_inline_task*/
     for (int entry = 0; entry < ZAM_WB_ENTRIES; entry++) begin
       if (kept[entry] && !line_parked(
               kept_line[entry], states, tags, owed_refill, waiting_table
@@ -1072,6 +1094,7 @@ module zam_fill_engine_chk
                                            logic [ZAM_MSHRS-1:0] open, mshr_lines_t open_line,
                                            logic candidate, zam_line_addr_t candidate_line,
                                            logic request, zam_line_addr_t request_line);
+    /*verilator no_inline_task*/
     for (int entry = 0; entry < ZAM_WB_ENTRIES; entry++) begin
       if (kept[entry]) begin
         if (line_open(
@@ -1090,6 +1113,7 @@ module zam_fill_engine_chk
   function automatic logic line_entry_kept(logic [ZAM_WB_ENTRIES-1:0] valid, entry_lines_t lines,
                                            logic [ZAM_WB_ENTRIES-1:0] kept,
                                            entry_lines_t kept_line);
+    /*verilator no_inline_task*/
     if (valid != kept) begin
       return 1'b0;
     end

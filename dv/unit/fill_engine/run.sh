@@ -7,12 +7,18 @@ export TMPDIR=/tmp
 mkdir -p "$build"
 cd "$build"
 source "$root/dv/coverage/flags.sh"
+optimisation=${ZAM_TEST_OPT:--O1}
+seeds=${ZAM_FILL_SEEDS:-1 2 3}
+length=${ZAM_FILL_LENGTH:-1}
 
-verilator --binary --timing --assert -j 0 \
+# BUILD
+# Only the code that runs every cycle is optimised, and a mutant run sets
+# ZAM_TEST_OPT to -O0 because its test stops at the first failure.
+verilator --binary --timing --assert -j "$(nproc)" \
   -Wno-DECLFILENAME -Wno-BLKSEQ -Wno-INITIALDLY \
   -Wno-UNOPTFLAT \
   --x-initial unique --x-assign unique "${coverage_build[@]}" \
-  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  -MAKEFLAGS OPT_FAST="$optimisation" -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
   --top-module tb_fill_engine --Mdir obj_fill_engine -o tb_fill_engine -I"$root/dv/unit/fill_engine" \
   "$root/rtl/zam_pkg.sv" \
   "$root/rtl/zam_victim_if.sv" "$root/rtl/zam_dir_if.sv" \
@@ -33,15 +39,19 @@ verilator --binary --timing --assert -j 0 \
   exit 1
 }
 
+# RUN
+# The summary and every failure are printed as they come, so a mutant run can
+# stop at the first one.
 total_pass=0
 total_fail=0
-for seed in 1 2 3; do
+for seed in $seeds; do
   set +e
-  ./obj_fill_engine/tb_fill_engine +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed \
-    $(coverage_file fill_engine-seed$seed) > "run_$seed.log" 2>&1
-  status=$?
+  ./obj_fill_engine/tb_fill_engine +verilator+rand+reset+2 +verilator+seed+$seed +seed=$seed +length="$length" \
+    $(coverage_file fill_engine-seed$seed) 2>&1 | tee "run_$seed.log" |
+    grep --line-buffered -E 'miss stream|paired|grants|forced|poison reports|FAIL|Assertion|passed' |
+    grep --line-buffered -vE '^- ' | sed -u "s/^/seed $seed: /"
+  status=${PIPESTATUS[0]}
   set -e
-  grep -vE '^- ' "run_$seed.log" | grep -E 'miss stream|paired|grants|forced|poison reports|FAIL|Assertion|passed' | sed "s/^/seed $seed: /" || true
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "run_$seed.log" | tail -n 1 || true)
   if [ -z "$line" ]; then
     tail -n 20 "run_$seed.log"

@@ -361,7 +361,10 @@ module tb_fill_engine #(
       passed++;
     end else begin
       failed++;
-      if (failed <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+      if (failed <= 30) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+        $fflush;
+      end
     end
   endtask
 
@@ -1488,8 +1491,22 @@ module tb_fill_engine #(
     cycle++;
   endtask
 
+  // Every task call is expanded in place by Verilator, so the cycles of run()
+  // are all stepped by this one process, which keeps drive() and observe() in
+  // one place.
+  int cycles_left = 0;
+
+  initial begin
+    forever begin
+      wait (cycles_left > 0);
+      step();
+      cycles_left--;
+    end
+  end
+
   task automatic run(int cycles);
-    repeat (cycles) step();
+    cycles_left = cycles;
+    wait (cycles_left <= 0);
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1790,7 +1807,9 @@ module tb_fill_engine #(
 
   initial begin
     int seed;
+    int length;  // random phases are this many times their CI length
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("length=%d", length)) length = 1;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
@@ -1843,11 +1862,11 @@ module tb_fill_engine #(
     knobs = random_knobs();
 
     // Random traffic with backpressure, poison and recalls
-    run(6000);
+    run(6000 * length);
 
     // Repeated sets and a small line pool, so evicted lines come back at once
     knobs.set_count = 2;
-    run(2000);
+    run(2000 * length);
     knobs.set_count = 0;
     line_pool.delete();
     for (int index = 0; index < 40; index++) begin
@@ -1855,7 +1874,7 @@ module tb_fill_engine #(
     end
     knobs.pool_size = line_pool.size();
     knobs.busy_max  = 4;
-    run(4000);
+    run(4000 * length);
     knobs = random_knobs();
 
     // Reset in mid-traffic
@@ -1866,7 +1885,7 @@ module tb_fill_engine #(
     run(2);
     check(first_cycle_grant == -1, "no grant in the second cycle after a mid-traffic reset");
     knobs.request_percent = 70;
-    run(3000);
+    run(3000 * length);
 
     // Reset while an op is held in A2, with all of its set busy
     knobs.set_count = 1;
@@ -1888,7 +1907,7 @@ module tb_fill_engine #(
     run(2);
     check(first_cycle_grant == -1, "no grant in the second cycle after a reset with an op in A2");
     knobs.request_percent = 70;
-    run(2000);
+    run(2000 * length);
 
     // Victim readouts held back by bank traffic while fills return
     read_stall = 1'b1;
