@@ -161,7 +161,7 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
-``zam_tracker``                         37,388  50.4         50.4         243.0        612.1        803.7
+``zam_tracker``                         38,436  95.8         95.8         202.0        660.9        774.8
 ``zam_lb_directory``                    32,162  125.0        125.0        754.7        840.5        1,466.2
 ``zam_recall_engine``                   30,943  123.7        123.7        663.1        613.4        1,127.0
 ``zam_fill_table``                      25,190  275.9        275.9        755.0        684.1        1,327.7
@@ -181,7 +181,7 @@ The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no regist
 
 Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fp_alu`` 196.1 ps and ``zam_lb_bank_sched`` 330.3 ps. Five units without a layout have less than 200 ps:
 
-- ``zam_tracker`` (50.4 ps, ``dir.state`` to ``merge.read_group``, 16 levels). The issue pick is one ranked select tree (owed above the pointer, owed, above the pointer, any) whose selects also decode the grant, and the chain takes the head group from the tree and reads its group tables through a decode of the two halves of the group number.
+- ``zam_tracker`` (95.8 ps, ``dir.state`` to ``merge.read_group``, 16 levels). The issue pick is one ranked select tree (owed above the pointer, owed, above the pointer, any) whose selects also decode the grant, and the chain takes the head group from the tree and reads its group tables through a decode of the two halves of the group number. The merge decision no longer waits for the tree, because ``close_append`` comes from the request vector.
 - ``zam_recall_engine`` (123.7 ps, ``dir.state`` to ``residency.drain_slot``, 15 levels). The state of each recall slot decides whether it is quiet, and the first ready entry is picked.
 - ``zam_lb_directory`` (125.0 ps, the tag bits of ``lookup_line_addr_i`` to ``lookup_slot_o``, 14 levels). The lookup compares the tag with the tag and state of all 128 slots and then selects the eight match bits of the set, so the set bits drive one select per way.
 - ``zam_fill_wb_stage`` (152.7 ps, ``force_slot_i`` to ``read_line_addr_o``, 14 levels). The forced slot is compared with every buffer, forced requests replace the others in the age matrix, and the one-hot grant selects the line address.
@@ -257,7 +257,18 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-These are the figures of layout runs of the shipped RTL with the previous port constraints, which launched and captured every port delay at the ideal clock edge, because the runs with the current SDC have not finished. ``zam_csr`` ran on the RTL before its overflow counter formed the cleared and the held sum side by side. ``zam_fp_alu``, ``zam_int_alu``, ``zam_csr``, ``zam_lb_wake`` and ``zam_ingress`` ran without the 20 ps hold margin, and ``zam_lb_bank_sched`` with the hold buffer limit raised to the instance count. Each row is one run (``make pnr UNITS=<unit>``) with two or three threads, and every unit here passes.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL. The first table has the runs with the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four threads, two layouts at a time on eight cores.
+
+=======================  ======  ========  ==========  ========  =======  ========  =======
+Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
+=======================  ======  ========  ==========  ========  =======  ========  =======
+``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
+``zam_response``         45,913  0         0           463.3     72.2     663.9     19.5
+``fill_stage_wide``      36,999  0         0           332.9     87.4     603.8     38.6
+``zam_csr``              14,559  0         0           446.9     83.9     793.8     37.1
+=======================  ======  ========  ==========  ========  =======  ========  =======
+
+The second table has runs with the previous port constraints, which launched and captured every port delay at the ideal clock edge. ``zam_fp_alu``, ``zam_int_alu``, ``zam_lb_wake`` and ``zam_ingress`` ran without the 20 ps hold margin, and ``zam_lb_bank_sched`` with the hold buffer limit raised to the instance count. These units have not been run with the current SDC.
 
 =====================  ======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
@@ -265,7 +276,6 @@ Unit                   Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC
 ``zam_fp_alu``         15,949  0         0           120.1     33.8     904.1     39.7
 ``zam_int_alu``        15,929  0         0           6.5       301.5    443.7     255.5
 ``zam_lb_wake``        9,544   0         0           56.7      27.1     489.3     40.3
-``zam_csr``            14,452  0         0           398.4     18.5     791.3     37.5
 ``zam_ingress``        27,093  0         0           488.8     24.6     780.5     39.9
 ``zam_barrier``        33,955  0         0           234.2     47.8     720.6     13.0
 ``zam_watch_table``    46,137  0         0           116.1     49.7     740.0     40.9
@@ -275,10 +285,12 @@ Unit                   Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC
 
 Slacks are in picoseconds. ``zam_int_alu`` has no register, and its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path.
 
+With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage_wide`` is ``zam_fill_stage`` with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out.
+
 Units without a pass
 --------------------
 
-The other thirteen units have no passing layout, so ``make pnr`` on the whole list fails. The runs below are of the shipped RTL with the previous port constraints, all but that of ``zam_response`` with a hold buffer limit above the flow's default. A detailed route of these units peaks at 6 to 8.5 GB, so no more than two fit beside other work in 23 GB, and a run stopped for memory or time has no sign-off figure.
+Eleven units have no passing layout with either SDC, so ``make pnr`` on the whole list fails. The runs below were made with the previous port constraints and a hold buffer limit above the flow's default. A detailed route of these units peaks at 6 to 8.5 GB, so no more than two fit beside other work in 23 GB, and a run stopped for memory or time has no sign-off figure.
 
 .. list-table::
    :header-rows: 1
@@ -287,15 +299,9 @@ The other thirteen units have no passing layout, so ``make pnr`` on the whole li
    * - Unit
      - Best figure
      - Why it stopped or failed
-   * - ``lb_bank_array``
-     - Hold -339.6 ps before repair on the address and data pins of the 16 macros, -198.2 ps (TNS -79.1 ns) left at ``wdata_in`` after 10,399 hold buffers
-     - Fails in the clock tree step at the repair's buffer limit. Its macro inputs come straight from ports, which the previous SDC launched at the ideal edge.
-   * - ``zam_response``
-     - Complete, 47,692 cells, setup 424.5 ps (WC) and 645.6 ps (BC), hold 26.6 ps (WC) and -9.0 ps (BC)
-     - That run had no hold margin. Runs with it were stopped for time or killed for memory at 6.3 GB in the detailed router.
    * - ``zam_tracker``
-     - Setup -1.8 ps at WC after the clock tree, ``dir.state`` to ``merge.close_append``, and about -20 ps at the combiner outputs in the repair after global routing
-     - Stopped for memory in global routing.
+     - Setup -1.8 ps at WC after the clock tree, ``dir.state`` to ``merge.close_append``, on the tracker before its third append cycle
+     - Stopped for memory in global routing. The shipped tracker has had no layout run.
    * - ``zam_combiner``
      - Setup -2.8 ps at WC after global routing, ``merge.append_req`` to ``merge.merge``
      - Not finished, in the second pass of the detailed router after 7,540 violations in the first (8.5 GB).
@@ -315,12 +321,51 @@ The other thirteen units have no passing layout, so ``make pnr`` on the whole li
      - none
      - Not started.
 
-The misses of the tracker and the combiner are paths from an input to an output, which a unit run leaves 40 % of the cycle and the port reference does not change. Inside the block they run from a directory or tracker flop to a combiner flop, with at least 164.5 ps in the hierarchical run (Per unit). The miss of ``fill_table`` starts at a flop, which the propagated clock launches after the tree. The previous SDC captured the output at the ideal edge, and the current one captures it at a register clock pin, so the insertion delay stands at both ends of that path. No RTL or budget change has been made for these paths.
+The misses of the tracker and the combiner are paths from an input to an output, which a unit run leaves 40 % of the cycle and the port reference does not change. The miss of ``fill_table`` starts at a flop, which the propagated clock launches after the tree. The previous SDC captured the output at the ideal edge, and the current one captures it at a register clock pin, so the insertion delay stands at both ends of that path. No budget change has been made for these paths.
 
 Whole block, placed
 -------------------
 
-``syn/place.sh <work folder>`` takes the flat netlist of ``zam_top`` through the flow's floorplan and placement at 40 % core utilization, like most units, so that its wire lengths compare with theirs. Timing-driven and routability-driven global placement are off, because each runs the resizer or the global router again inside the placer loop, which on the whole block costs hours and several GB more, so placement follows wire length only. The script then times the placed block at WC with parasitics estimated from placement (``syn/place_report.tcl``) and reports the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with the units each path crosses, and the run time and peak memory of every step. It fails when the flow fails, when a figure is missing or when setup slack at WC is negative. No clock tree is built, so hold is not checked. The flow synthesizes again only when the RTL, the libraries or the SDC are newer than its netlist. No result of this run is recorded here.
+``syn/place.sh <work folder>`` takes the flat netlist of ``zam_top`` through the flow's floorplan and placement at 40 % core utilization, like most units, so that its wire lengths compare with theirs. Timing-driven and routability-driven global placement are off, because each runs the resizer or the global router again inside the placer loop, which on the whole block costs hours and several GB more, so placement follows wire length only. The script then times the placed block at WC with parasitics estimated from placement (``syn/place_report.tcl``) and reports the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with the units of their registers, and the run time and peak memory of every step. It fails when the flow fails, when a figure is missing or when setup slack at WC is negative. No clock tree is built, so hold is not checked. The flow synthesizes again only when the RTL, the libraries or the SDC are newer than its netlist.
+
+The one run so far (``make place``, NUM_CORES=6) is of the RTL before the tracker's third append cycle, with the netlist of a flat run whose figures equal those under Whole block. It fails. No timing repair runs in these steps, only the resizer's repair of slew, capacitance and fanout, so the figures show the paths that the wires break before any sizing for timing.
+
+======================================  ==========
+Figure                                  Value
+======================================  ==========
+Cells after placement                   416,394
+Worst setup slack, WC (ps)              -1,066.7
+Total negative slack, WC (ps)           -2,316,793.2
+Failing endpoints                       8,538
+from a register other than the reset    5,346
+from an input port                      3,426
+from the reset register                 482
+======================================  ==========
+
+The failing endpoints group by the units at the two ends of their worst path as below, from a grouping of all failing paths on the placed database. The units between the ends are not named, because abc and the resizer name their cells without the hierarchy.
+
+==================================================  ========  =========
+Start unit to end unit                              Worst     Endpoints
+==================================================  ========  =========
+reset register to every unit and outputs           -1,066.7  482
+inputs to ``u_fill_engine.u_mshr``                  -939.1    2,039
+``u_line_buffer.u_directory`` to ``u_tracker``      -604.6    1,295
+inputs to ``u_line_buffer.u_directory``             -508.4    254
+inputs to ``u_fill_engine.u_table``                 -494.9    256
+inputs to ``u_fill_engine.u_poison``                -453.5    837
+inputs to ``u_tracker``                             -423.3    132
+``u_tracker`` to ``u_fill_engine.u_victim``         -535.4    47
+``u_fill_engine.u_victim`` to ``u_tracker.u_chain``  -265.4    1,381
+``u_recall_engine`` to ``u_tracker.u_chain``        -253.6    524
+``u_fill_engine.u_victim`` to the directory         -228.3    893
+``u_fill_engine.u_victim`` to ``u_combiner``        -151.4    122
+==================================================  ========  =========
+
+- The reset register drives every synchronous reset of the block. abc buffered that net as a chain of ten buffers of fanout ten, and after placement each buffer drives a wire across the die.
+- The input ports carry 30 % of the cycle and sit at the die edge, so the inputs of the line ports into the MSHR file, the directory, the table and the poisoned-fill queues fail on wire alone.
+- The paths from the directory state through the tracker's issue pick into the chain head and the issue flops, and those from the victim stage through the link and the merge decision into the chain and the combiner, cross three units. The third append cycle (Architecture, section Append) ends the victim stage at tracker flops, and the hierarchical run of the shipped RTL has no path from the victim stage into the chain or the combiner any more (Per unit). The directory-to-tracker paths are unchanged.
+
+The steps took 29 minutes of synthesis and 87 minutes of floorplan and placement on a shared machine: floorplan 12.8 minutes (mostly the setup repair), macro placement 21.7, global placement 23.6 with its first pass, the resizer 13.2 and detailed placement 15.0. The peak was 3.9 GB, in detailed placement.
 
 Gate-level checks
 =================

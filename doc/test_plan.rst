@@ -424,7 +424,7 @@ Unit testbenches
      - the generated vector files of all four formats
    * - fill and write-back engine
      - ``tb_fill_engine``
-     - victim choice, MSHRs, fill lanes, write lanes, acknowledges and recall interaction in random phases
+     - victim choice, MSHRs, fill lanes, write lanes, acknowledges and recall interaction in random phases, on three seeds in CI and, with ``make soak-fill``, on twelve seeds with phases five times as long
    * - poisoned-fill report queue
      - ``tb_fill_poison``
      - 16 cycles of poisoned last beats on both lanes with all 32 MSHRs holding beat 0, random traffic within the MSHR bound on three seeds, poison on beat 1 only, reset with reports queued, each report checked against a queue built from the logging rules
