@@ -25,7 +25,7 @@ Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. The
 Results
 -------
 
-The figures below were measured by ``make test`` followed by ``make coverage`` in the last run of ``.ci/run``, on a clean clone of the tree before the compare match change of the combiner and the lookup change of the directory (Synthesis, section Unit synthesis). Points are counted per source line and summed over instances and parameter sets, so a point is hit when any testbench reaches it.
+The figures below were measured by ``make test`` followed by ``make coverage`` in a run of ``.ci/run`` on a clean clone of the shipped tree. Points are counted per source line and summed over instances and parameter sets, so a point is hit when any testbench reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -47,8 +47,8 @@ The figures below were measured by ``make test`` followed by ``make coverage`` i
      - 308 / 308, 100.0 %
      - 160 / 160, 100.0 %
    * - tracker
-     - 401 / 401, 100.0 %
-     - 190 / 190, 100.0 %
+     - 411 / 411, 100.0 %
+     - 194 / 194, 100.0 %
    * - fill_engine
      - 414 / 414, 100.0 %
      - 250 / 250, 100.0 %
@@ -74,8 +74,8 @@ The figures below were measured by ``make test`` followed by ``make coverage`` i
      - 5 / 5, 100.0 %
      - 2 / 2, 100.0 %
    * - total
-     - 2145 / 2145, 100.0 %
-     - 1001 / 1002, 99.9 %
+     - 2155 / 2155, 100.0 %
+     - 1005 / 1006, 99.9 %
 
 One branch point is not reached. It is the saturation of the error counters and ``ERRLOG_OVERFLOW`` in ``zam_csr.sv``, which needs 2\ :sup:`32` errors and is out of reach in simulation. The wake starvation limit of ``zam_lb_wake.sv`` is reached by the line buffer unit test, which holds a leave wake behind 40 store wakes in a row.
 
@@ -93,7 +93,7 @@ The cover points are covergroups in ``dv/tb/zam_tb_coverage.sv``, instantiated i
      - Sampled
    * - ``request_cg``
      - every opcode and every size, each on a hit and on a miss
-     - when an op links in the second append stage. The hit is the registered directory lookup of that op.
+     - when an op links in the third append stage. The hit is the registered directory lookup of that op.
    * - ``function_cg``
      - every function, on a hit and on a miss
      - as above, for AtomicStore and AtomicLoad
@@ -141,166 +141,63 @@ A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most
 Results
 -------
 
-In the last run of ``.ci/run``, on a clean clone, the unchanged tree passed all 13 test scripts and 26 of the 32 rows were killed. The six fill engine rows M17 to M22 reached the 1,200 s limit of a row (``MUTANT_TIMEOUT``) on a loaded machine before their test had finished, so that run failed. The seven fill engine rows, run again on the same tree with ``dv/mutants/run.sh``, were all killed. An earlier clean run, of the tree before the fill engine checker gained its proof twins, killed all 32 rows, with M35 and M36 found a few lines below their recorded lines. The rows have the following history. In an earlier run of ``.ci/run``, of the 36 rows then in the table:
+In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 32 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
 
-- 29 were killed.
-- Six lines had been rewritten by the pipelining and error-reporting changes (M05, M07, M09, M13, M23 and M37), so those rows left the table with their reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). Their result is given below.
-- M24 (``zam_fill_wb_stage.sv``, the send of a write-back entry gated by the next entry's valid bit) survived. It had been killed before write-back staging began to carry the readout line address. The mutant leaves the highest staged write-back unsent once traffic stops, so its line can never be requested again and a recall of it waits for an acknowledge that never comes. Two fill engine cases now check that every write-back is acknowledged after the traffic drains and that a lone write-back leaves with staging empty. The mutant fails both on seed 1, the unchanged tree passes, and the waiver was dropped. No row is waived.
-
-We ran the two new rows on their own with ``dv/mutants/run.sh build/mut-int int_alu``. Both were killed by the integer ALU unit test, and the unchanged tree passed it.
-
-The top-level rows now name the test that catches them instead of the whole list: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog`` and M30 ``perf_counters``. Each was checked on a mutated copy with the named test, and all four were killed.
+Rows leave the table only when their line is gone. M05, M07, M09, M13, M23 and M37 left it when the pipelining and error-reporting changes rewrote their lines, with the reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog`` and M30 ``perf_counters``.
 
 CI run time
 ===========
 
-``make ci`` must run in about 30 minutes on two cores, and it does not yet. We now estimate about 60 minutes on two dedicated cores, against 73 minutes for the tree before the changes below. The estimate was 54 minutes before the fill engine proof was split into 18 runs that all finish, which added about six minutes to ``formal``. A clean run of ``.ci/run`` of the tree before the victim-choice change took 25 minutes of wall time on eight cores with little other load and 100 minutes of CPU time (user and system), which is about 50 minutes on two dedicated cores. A clean run of the shipped tree, from a fresh clone with an empty HOME, also took 25 minutes, on eight cores that also ran two layouts and a synthesis.
+``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away, on a machine whose other six cores ran two syntheses of the whole block:
 
-We timed each target with ``/usr/bin/time -v taskset -c 6,7 make <target>`` (``ZAM_TEST_JOBS=2``, ``MUTANT_JOBS=2``) on a copy of the tree before the changes and on the tree after them. ``dv/run_all.sh`` now records the CPU time of every test script it runs. The host was shared with layouts and synthesis runs, and its one-minute load average was 13 to 36 on eight cores throughout. Wall times are therefore well above what two dedicated cores would give. The estimate for two dedicated cores is the CPU time (user and system, every child process) divided by two. Per-script CPU times moved by about a tenth between runs on this host, and smaller differences below are noise.
+.. code-block:: none
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 22 22 40
+   git clone <repository> ci && cd ci
+   env -i PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin HOME=<empty folder> CI=true \
+     taskset -c 0,1 /usr/bin/time -v bash .ci/run
 
-   * - Target
-     - Before, wall / CPU
-     - After, wall / CPU
-     - Two dedicated cores, before / after
-   * - ``lint``
-     - 64 s / 16 s
-     - unchanged
-     - 16 s
-   * - ``elab``
-     - 166 s / 44 s
-     - unchanged
-     - 44 s
-   * - ``test``
-     - 2,556 s / 2,327 s
-     - 1,804 s / 1,408 s, with ``coverage``
-     - 1,165 s / 705 s
-   * - ``coverage``
-     - 4 s / 2 s
-     - in the ``test`` figure
-     - 2 s
-   * - ``formal``
-     - about 460 s wall, with two fill engine proofs at their 420 s limit
-     - 840 s wall, about 1,600 s of proof time in 22 runs, two at a time
-     - about 460 s / about 800 s
-   * - ``mutants``
-     - estimated, 5,360 s CPU
-     - estimated, 3,970 s CPU
-     - 2,680 s / 1,990 s
+``nproc`` then gives 2, so the tests, the proofs and the mutant rows run two at a time. The run passed in 13 minutes 58 seconds of wall time, with 1,589 seconds of CPU time and a peak of 0.7 GB in one process. The times per target are from the folders that each target writes.
 
-``lint`` and ``elab`` were timed once, because nothing they run has changed. The after figure of ``test`` is one ``make test coverage`` run from an empty build folder, as CI runs it.
+==========================================  ========
+Step                                        Wall (s)
+==========================================  ========
+Python environment with softfloatpy         4
+``lint``                                    9
+``elab``                                    16
+``test`` and ``coverage``                   219
+``formal``                                  184
+``mutants``                                 406
+Whole run                                   838
+==========================================  ========
 
-Test scripts
-------------
+==============================  ========  =======
+Test script                     Wall (s)  CPU (s)
+==============================  ========  =======
+``dv/run_tests.sh`` (79 tests)  167       178
+``dv/unit/fill_engine/run.sh``  93        82
+``dv/unit/lib/run.sh``          49        54
+``dv/unit/line_buffer/run.sh``  43        36
+``dv/unit/tracker/run.sh``      30        30
+``dv/unit/fill_poison/run.sh``  12        11
+``dv/unit/recall/run.sh``       11        11
+``dv/unit/barrier/run.sh``      9         10
+``dv/unit/watch_table/run.sh``  7         8
+``dv/unit/response/run.sh``     5         5
+``dv/unit/fp_alu/run.sh``       4         5
+``dv/unit/int_alu/run.sh``      4         4
+``dv/model/run_selftest.sh``    2         2
+==============================  ========  =======
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20
+What keeps the run short:
 
-   * - Script
-     - CPU before
-     - CPU after
-   * - ``dv/run_tests.sh`` (top level, 64 tests at the time)
-     - 377 s
-     - 396 s
-   * - ``dv/unit/lib/run.sh``
-     - 574 s
-     - 151 s
-   * - ``dv/unit/recall/run.sh``
-     - 369 s
-     - 102 s
-   * - ``dv/unit/fill_engine/run.sh``
-     - 327 s
-     - 330 s
-   * - ``dv/unit/line_buffer/run.sh``
-     - 174 s
-     - 77 s
-   * - ``dv/unit/tracker/run.sh``
-     - 155 s
-     - 93 s
-   * - ``dv/unit/watch_table/run.sh``
-     - 100 s
-     - 63 s
-   * - ``dv/unit/barrier/run.sh``
-     - 95 s
-     - 119 s
-   * - ``dv/unit/response/run.sh``
-     - 67 s
-     - 37 s
-   * - ``dv/unit/fp_alu/run.sh``
-     - 43 s
-     - 13 s
-   * - ``dv/unit/int_alu/run.sh``
-     - 40 s
-     - 18 s
-   * - ``dv/model/run_selftest.sh``
-     - 5 s
-     - 6 s
+- Verilator copies a task into every place that calls it. The fill engine, barrier, watch table, recall and response benches hand each cycle to one process that runs it, so the cycle body is compiled once. The fill engine bench went from 80 MB to 14 MB of C++, and the barrier bench from 15.4 MB to 3.0 MB. Stimulus, checks and every seed's output are unchanged.
+- The check functions of ``zam_fill_engine_chk`` are not inlined (``/*verilator no_inline_task*/``), which keeps the checker small in the fill engine bench and in the top-level bench, where it is also bound.
+- The top-level bench and the fill engine bench compile the code that runs every cycle at ``-Og`` and ``-O1``. Mutant runs build the fill engine bench at ``-O0``, because their test stops at the first failure line, which the script prints as it comes. The unit benches compile at ``-Og`` or ``-O0`` as one C++ file each.
+- The Verilator run-time library, the reference model and its DPI layer are compiled once into an object store (``dv/objcache.sh``) and copied into every build. The configurations of ``dv/unit/lib/run.sh`` that do not contain a mutated file take the binaries of the test run.
+- Test scripts start longest first. A mutant run takes the result of an unchanged script from ``make test`` while the tree digest matches, and the top-level rows run the one test that catches them.
+- The proofs run one per core, longest first. The barrier, recall and watch proofs are 1-inductive with their helpers, and no fill run assumes the choice helpers, which no later step needs.
 
-The top-level and barrier scripts start together and both compile the Verilator run-time library into the empty object store, which is why they did not get cheaper. Every script reported the same number of checks before and after, and the coverage report of that tree gave the same figures before and after (2,082 of 2,082 lines, 971 of 972 branches, 150 of 151 cover bins).
-
-Mutant rows
------------
-
-As before, we measured the cost of each script once and multiplied it by its rows. Each script was run unchanged in a copy of the tree, as a mutant job runs it (``OPT_FAST=-O0``, no coverage, the top-level script with one test), and it was counted in full for every row. The stop at the first failure line is left out of this estimate, so the before figure is higher than the 66 minutes estimated earlier from measured rows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 10 25 25
-
-   * - Rows
-     - Count
-     - CPU before
-     - CPU after
-   * - lib, fp_alu, line_buffer, recall, int_alu
-     - 11
-     - 1,900 s
-     - 510 s
-   * - top level (ingress, csr)
-     - 4
-     - 616 s
-     - 621 s
-   * - barrier
-     - 2
-     - 158 s
-     - 158 s
-   * - fill_engine
-     - 7
-     - 1,882 s
-     - 1,882 s, not run again
-   * - tracker
-     - 4
-     - 525 s
-     - 525 s, not run again
-   * - response, watch_table
-     - 4
-     - 279 s
-     - 279 s, not run again
-   * - All
-     - 32
-     - 5,360 s
-     - 3,970 s
-
-The after figure of the first group is one run of its 11 rows with ``MUTANT_BASE`` set to the test run (``bash dv/mutants/run.sh build/mut lib line_buffer int_alu fp_alu recall``), which took 340 s wall and 510 s CPU. All 11 rows were killed. The stop at the first failure saves little in these scripts, because the build is nearly all of their cost.
-
-Changes
--------
-
-- Verilator's make is given ``dv/objcache.sh`` as ``OBJCACHE`` by ``dv/run_all.sh`` and ``dv/mutants/run.sh``. Objects whose source lies outside the generated folder (the Verilator run-time library, the reference model and its DPI layer) are kept in ``ZAM_OBJ_CACHE``, keyed by the compiler, its flags and the preprocessed source, and copied into every later build. An empty bench took 20 s of CPU to build without the store and 6 s with it.
-- ``dv/unit/lib/run.sh`` keeps each configuration's binary in the same store, keyed by its flags and the contents of its files. In a mutant run the 14 configurations that do not contain the changed file take the binaries of the test run, so a lib row builds once instead of 15 times. A binary built with coverage can serve a run without coverage, but a coverage run only takes a binary built with coverage in the same tree, because the coverage points name the source paths.
-- The lib, recall, line buffer, FP ALU and integer ALU benches compile their C++ at ``-O0``. All of their runs take seconds. The recall build had compiled everything at ``-O1``, including code that runs once.
-- The earlier changes stay in place. A mutant run takes the result of an unchanged script from ``make test`` while the tree digest (``dv/mutants/digest.sh``) matches, top-level rows run the one test that catches them, a mutant run stops at its first failure line, and the longest jobs start first.
-
-ccache is not installed on this machine, and ``.ci/run`` does not install it. No test, seed, row, cover point or proof was dropped, and no threshold was changed.
-
-The twins of the fill proof helpers in ``zam_fill_engine_chk`` (Formal proofs, section Fill proof helpers) came after these figures. We ran the fill engine script and the top-level script (``ZAM_TEST_JOBS=2``) with and without them, one after the other, with a load average of 12 to 14 on eight cores. The fill engine script went from 321 s to 464 s of CPU. The top-level script took 274 s without them and 310 s with them. A second run with them, on the final checker while the load average rose to 25, took 415 s, so the top-level cost of the twins is within the spread that load gives on this host. Each fill engine mutant row rebuilds the larger bench, so those rows will cost more as well, which was not measured.
-
-Most of the remaining time is in three places. The seven fill engine rows cost about 1,880 s of CPU, because each rebuilds a bench that Verilator turns into about 42 MB of C++ (150 s of compiling at ``-O0``). The test run costs about 705 s on two cores, of which the top-level script and the fill engine script take 396 s and 330 s. The four top-level rows and the four tracker rows add about 620 s and 525 s. Formal takes about 800 s, with no run above 181 s.
-
-Coverage instrumentation is cheap. The top-level suite with coverage took 262 s wall and 221 s CPU against 257 s and 205 s without it (three jobs on three other cores), which is about 2 % of wall time and 8 % of CPU time. ``make test`` therefore always builds with coverage, and ``make coverage`` only merges and checks the data.
+Nothing was dropped from CI for this. Every test, seed, cover point, proof and mutant row of the earlier runs still runs, with the same checks. Longer runs of the fill engine bench are in ``make soak-fill`` (twelve seeds, random phases five times as long, 179 seconds on two cores, 83,224,003 checks passed), and longer random runs of the whole block in ``make soak``.
 
 Random soak
 ===========
