@@ -135,23 +135,25 @@ abc maps the long paths (35 to 45 levels) from the directory and the victim stag
 Per unit
 --------
 
-``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. Its run is of the RTL before the combiner's compare match and the directory's lookup change (Unit synthesis). It took about 70 minutes of synthesis and meets the clock with 164.5 ps worst setup slack at WC and no failing endpoint (413,550 cells, 49,802 flops, 59,689.4 um2). No optimization crosses a unit boundary, so its figures are below those of the flat run. Its worst paths run from the victim stage's snapshot registers through the grant, the tracker's link and the combiner's merge decision into the chain head (164.5 ps, 42 levels) and the member masks (214.3 ps), and from the fill lane tag input into the directory's poison bits (242.1 ps). A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends.
+``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. Its run of the shipped RTL took 15 minutes and meets the clock with 279.8 ps worst setup slack at WC and no failing endpoint (413,633 cells, 50,133 flops, 60,204.5 um2). No optimization crosses a unit boundary, so its figures are below those of the flat run. A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends.
 
 =============================  =======  ======  ==========  ================
 Unit                           Cells    Flops   Area (um2)  Worst slack (ps)
 =============================  =======  ======  ==========  ================
-``u_fill_engine``              172,004  17,026  20,771.4    513.3
-``u_line_buffer``              84,054   10,820  15,405.5    242.1
-``u_tracker``                  37,295   5,268   5,657.7     164.5
+``u_fill_engine``              172,473  17,026  20,861.2    520.5
+``u_line_buffer``              80,680   10,820  15,480.6    279.8
+``u_tracker``                  39,535   5,599   5,949.8     480.3
 ``u_recall_engine``            31,620   2,663   3,617.6     893.3
-``u_combiner``                 23,692   3,806   4,195.3     242.8
-``u_watch_table``              17,811   3,004   2,817.3     449.7
+``u_combiner``                 24,560   3,806   4,276.7     962.3
+``u_watch_table``              17,722   3,004   2,800.0     353.4
 ``u_response``                 16,582   3,168   3,001.8     1,126.9
 ``u_barrier``                  13,407   1,506   1,922.5     337.7
-``u_ingress``                  10,348   1,927   1,447.3     606.8
-``u_csr``                      5,232    612     696.7       614.8
+``u_ingress``                  10,317   1,927   1,441.2     549.9
+``u_csr``                      5,232    612     696.7       773.5
 top level and reset register   1,505    2       156.4       1,427.8
 =============================  =======  ======  ==========  ================
+
+The worst path runs inside the RMW pipeline, from the registered FP flag into the first stage of the FP ALU (279.8 ps, 38 levels). Next come the victim stage's snapshot registers through the directory allocation into the wake unit and the directory's poison and pLRU bits (309.3 to 398.7 ps, 35 to 38 levels), the barrier's update stage (337.7 ps) and the watch table's drain (353.4 ps). The victim stage ends at the tracker's A3 flops and has no path into the chain or the combiner (Architecture, section Append). Into the tracker the worst path runs from the directory state through the issue pick to ``u_issue/gap_q`` (480.3 ps, 31 levels), and into the combiner from the chain's tail flops to ``u_merge/open_q`` (962.3 ps).
 
 Unit synthesis
 ==============
@@ -213,33 +215,34 @@ The figures of every unit go to ``pnr_report.txt`` in the work folder, and the w
 Layout units
 ------------
 
-The line buffer and the fill engine are too large for one run, so the list names their sub-units, with the parameters they have inside the block. The cells are those of the hierarchical run (Per unit).
+The line buffer and the fill engine are too large for one run, so the list names their sub-units, with the parameters they have inside the block. The cells are those of a hierarchical run.
 
-============================================  ======  =================  ===========  =========  ============================
-Part of the block                             Cells   Layout unit        Utilization  Pin pitch  Size
-============================================  ======  =================  ===========  =========  ============================
-``u_tracker``                                 37,295  ``tracker``        40 %         2          full
-``u_recall_engine``                           31,620  ``recall``         30 %         1          full
-``u_combiner``                                23,692  ``combiner``       40 %         2          full
-``u_watch_table``                             17,811  ``watch_table``    40 %         2          full
-``u_response``                                16,582  ``response``       40 %         2          full
-``u_barrier``                                 13,407  ``barrier``        40 %         2          full
-``u_ingress``                                 10,348  ``ingress``        40 %         2          full
-``u_csr``                                     5,232   ``csr``            40 %         2          ``ERR_SOURCES=12``, ``PERF_SOURCES=4``
-``u_line_buffer.u_directory``                 35,459  ``lb_directory``   40 %         1          full
-``u_line_buffer.u_rmw`` with both ALUs        29,460  ``lb_rmw``         40 %         1          full, ALUs also alone
-``u_line_buffer.u_bank_sched``                9,776   ``lb_bank_sched``  34 %         1          full
-``u_line_buffer.u_wake``                      3,610   ``lb_wake``        40 %         2          full
-``u_line_buffer.u_bank_array`` with macros    5,333   ``lb_bank_array``  40 %         2          full
-``u_fill_engine.u_stage`` with age matrix     52,989  ``fill_stage``     40 %         2          ``BUFFERS=16``, ``WORD_W=16``
-``u_fill_engine.u_victim``                    29,035  ``fill_victim``    40 %         1          full
-``u_fill_engine.u_table``                     24,660  ``fill_table``     40 %         2          full
-``u_fill_engine.u_mshr``                      23,576  ``fill_mshr``      34 %         1          full
-``u_fill_engine.u_wb_stage`` with age matrix  21,086  ``fill_wb_stage``  34 %         1          full
-``u_fill_engine.u_lanes``                     15,974  ``fill_wb_lanes``  27 %         1          full
-``u_fill_engine.u_poison``                    4,684   ``fill_poison``    40 %         2          full
+============================================  ======  ===================  ===========  =========  ======================================
+Part of the block                             Cells   Layout unit          Utilization  Pin pitch  Size
+============================================  ======  ===================  ===========  =========  ======================================
+``u_tracker``                                 39,535  ``tracker``          40 %         2          full
+``u_recall_engine``                           31,620  ``recall``           30 %         1          full
+``u_combiner``                                24,560  ``combiner``         40 %         2          full
+``u_watch_table``                             17,722  ``watch_table``      40 %         2          full
+``u_response``                                16,582  ``response``         40 %         2          full
+``u_barrier``                                 13,407  ``barrier``          40 %         2          full
+``u_ingress``                                 10,317  ``ingress``          40 %         2          full
+``u_csr``                                     5,232   ``csr``              40 %         2          ``ERR_SOURCES=12``, ``PERF_SOURCES=4``
+``u_line_buffer.u_directory``                 35,459  ``lb_directory``     40 %         1          full
+``u_line_buffer.u_rmw`` with both ALUs        29,460  ``lb_rmw``           40 %         1          full, ALUs also alone
+``u_line_buffer.u_bank_sched``                9,776   ``lb_bank_sched``    34 %         1          full
+``u_line_buffer.u_wake``                      3,610   ``lb_wake``          40 %         2          full
+``u_line_buffer.u_bank_array`` with macros    5,333   ``lb_bank_array``    40 %         2          full
+``u_fill_engine.u_stage`` with age matrix     52,989  ``fill_stage``       40 %         2          ``BUFFERS=16``, ``WORD_W=16``
+the same, with four 64-bit buffers                    ``fill_stage_wide``  40 %         2          ``BUFFERS=4``
+``u_fill_engine.u_victim``                    29,035  ``fill_victim``      40 %         1          full
+``u_fill_engine.u_table``                     24,660  ``fill_table``       40 %         2          full
+``u_fill_engine.u_mshr``                      23,576  ``fill_mshr``        34 %         1          full
+``u_fill_engine.u_wb_stage`` with age matrix  21,086  ``fill_wb_stage``    34 %         1          full
+``u_fill_engine.u_lanes``                     15,974  ``fill_wb_lanes``    27 %         1          full
+``u_fill_engine.u_poison``                    4,684   ``fill_poison``      40 %         2          full
 own level of ``zam_top``                      1,921   none
-============================================  ======  =================  ===========  =========  ============================
+============================================  ======  ===================  ===========  =========  ======================================
 
 Every cell of the block is in a unit except the own level of ``zam_top``, which gates the ports in reset, holds the reset register and wires the units together. 416 of its cells are the logic of ``zam_line_buffer`` between its sub-units, which the hierarchical run does not keep apart. That level is placed only with the whole block.
 
@@ -344,22 +347,22 @@ from the reset register                 482
 
 The failing endpoints group by the units at the two ends of their worst path as below, from a grouping of all failing paths on the placed database. The units between the ends are not named, because abc and the resizer name their cells without the hierarchy.
 
-==================================================  ========  =========
-Start unit to end unit                              Worst     Endpoints
-==================================================  ========  =========
-reset register to every unit and outputs           -1,066.7  482
-inputs to ``u_fill_engine.u_mshr``                  -939.1    2,039
-``u_line_buffer.u_directory`` to ``u_tracker``      -604.6    1,295
-inputs to ``u_line_buffer.u_directory``             -508.4    254
-inputs to ``u_fill_engine.u_table``                 -494.9    256
-inputs to ``u_fill_engine.u_poison``                -453.5    837
-inputs to ``u_tracker``                             -423.3    132
-``u_tracker`` to ``u_fill_engine.u_victim``         -535.4    47
+===================================================  ========  =========
+Start unit to end unit                               Worst     Endpoints
+===================================================  ========  =========
+reset register to every unit and outputs             -1,066.7  482
+inputs to ``u_fill_engine.u_mshr``                   -939.1    2,039
+``u_line_buffer.u_directory`` to ``u_tracker``       -604.6    1,295
+inputs to ``u_line_buffer.u_directory``              -508.4    254
+inputs to ``u_fill_engine.u_table``                  -494.9    256
+inputs to ``u_fill_engine.u_poison``                 -453.5    837
+inputs to ``u_tracker``                              -423.3    132
+``u_tracker`` to ``u_fill_engine.u_victim``          -535.4    47
 ``u_fill_engine.u_victim`` to ``u_tracker.u_chain``  -265.4    1,381
-``u_recall_engine`` to ``u_tracker.u_chain``        -253.6    524
-``u_fill_engine.u_victim`` to the directory         -228.3    893
-``u_fill_engine.u_victim`` to ``u_combiner``        -151.4    122
-==================================================  ========  =========
+``u_recall_engine`` to ``u_tracker.u_chain``         -253.6    524
+``u_fill_engine.u_victim`` to the directory          -228.3    893
+``u_fill_engine.u_victim`` to ``u_combiner``         -151.4    122
+===================================================  ========  =========
 
 - The reset register drives every synchronous reset of the block. abc buffered that net as a chain of ten buffers of fanout ten, and after placement each buffer drives a wire across the die.
 - The input ports carry 30 % of the cycle and sit at the die edge, so the inputs of the line ports into the MSHR file, the directory, the table and the poisoned-fill queues fail on wire alone.
