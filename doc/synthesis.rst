@@ -2,7 +2,7 @@
 Synthesis
 =========
 
-The block is synthesized flat for ASAP7 with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner (WC, the SS libraries at 0.63 V and 100 C). The register files are the platform's ``fakeregfile_128x64`` and ``fakeregfile_64x64`` macros behind ``zam_rf_1r1w``, so synthesis reads them as black boxes from their LEF and Liberty views. No other array is over the flow's 4,096-bit memory limit. At 388,682 cells the block is far past the size that the flow places and routes in one run, so layout runs unit by unit from the same config and SDC (Layout).
+The block is synthesized flat for ASAP7 with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner (WC, the SS libraries at 0.63 V and 100 C). The register files are the platform's ``fakeregfile_128x64`` and ``fakeregfile_64x64`` macros behind ``zam_rf_1r1w``, so synthesis reads them as black boxes from their LEF and Liberty views. No other array is over the flow's 4,096-bit memory limit. At 389,012 cells the block is far past the size that the flow places and routes in one run, so layout runs unit by unit from the same config and SDC (Layout).
 
 ``make synth`` runs ``syn/synth.sh build/synth``, which needs ``FLOW_HOME``. The script runs the ORFS ``synth`` step with ``syn/config.mk``, which leaves the netlist in ``results/asap7/zam_top/base/1_2_yosys.v``, then times that netlist with ``syn/sta.tcl``, the WC Liberty files and ``syn/constraints.sdc``, and writes and prints ``synth_report.txt``. It fails when a step fails, when ``check_setup`` finds an unclocked register, an unconstrained endpoint or a loop, or when a report section is missing. Negative slack is reported, not failed. Extra ``VARIABLE=VALUE`` arguments go to the flow, so a unit is run from the same config and SDC with, for example, ``syn/synth.sh build/synth/fp DESIGN_NAME=zam_fp_alu``. ``make synth-hier`` does the same with ``SYNTH_HIERARCHICAL=1``.
 
@@ -110,27 +110,27 @@ Every input and output delay is set with ``-reference_pin`` at the clock pin of 
 Whole block
 ===========
 
-The flat run (``make synth``) is the measure for the whole of ``zam_top``. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 54 minutes in about 2.2 GB, and the timing run 4 minutes, on a shared machine.
+The flat run (``make synth``) is the measure for the whole of ``zam_top``. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
 
 ======================================  ========
 Figure                                  Value
 ======================================  ========
-Cells, macros included                  388,682
-Flops, macros included                  49,329
+Cells, macros included                  389,012
+Flops, macros included                  49,660
 fakeregfile macros                      28
-Area, cells and macros (um2)            57,560.1
-Worst setup slack, WC (ps)              333.6
+Area, cells and macros (um2)            57,744.7
+Worst setup slack, WC (ps)              314.2
 Total negative slack, WC (ps)           0.0
 Failing endpoints                       0
-Worst slack, register to register (ps)  423.8
-Worst slack, input to register (ps)     333.6
-Worst slack, register to output (ps)    837.9
-Worst slack, input to output (ps)       483.6
+Worst slack, register to register (ps)  376.6
+Worst slack, input to register (ps)     314.2
+Worst slack, register to output (ps)    829.7
+Worst slack, input to output (ps)       433.6
 ======================================  ========
 
-The block meets 450 MHz at WC before placement. The worst paths run from the fill lane tag input ``lrd0_tag_i`` into the directory's poison bits (333.6 ps, 27 levels) and into the poisoned-fill queue of the fill engine (388.6 ps, 24 levels). The worst path between registers lies inside the barrier engine, from the update-stage barrier ID to ``forward_state_q`` (423.8 ps, 21 levels), and the worst from the victim stage's snapshot runs into the tracker's member masks (454.5 ps, 35 levels). The combinational cells of a flat netlist lose their unit names, so the report places no cell in a unit.
+The block meets 450 MHz at WC before placement. The worst paths run from the fill lane tag input ``lrd1_tag_i`` into the directory's poison bits (314.2 ps, 24 levels). Between registers the worst run from the victim stage's snapshot through the directory allocation into the poison and pLRU bits (376.6 and 429.2 ps, 35 and 36 levels), inside the RMW pipeline into the FP ALU (386.2 ps), and from the directory state through the tracker's issue pick into its ready flops and the chain head (400.9 and 429.5 ps, 35 and 34 levels). The combinational cells of a flat netlist lose their unit names, so the report places no cell in a unit.
 
-abc maps the long paths (35 to 45 levels) from the directory and the victim stage through the tracker differently from run to run. Between flat runs of nearly equal RTL their slack has moved by more than 100 ps, so the margin of one run is no bound for a small RTL change. No path has been restructured for the wire that layout adds.
+abc maps the long paths (35 to 45 levels) from the directory and the victim stage differently from run to run. Between flat runs of nearly equal RTL their slack has moved by more than 100 ps, so the margin of one run is no bound for a small RTL change. These margins are before placement, and the placed run of the block fails on the same paths (Whole block, placed).
 
 Per unit
 --------
@@ -194,7 +194,7 @@ Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -asser
 Forwarding loop and prefix adds
 -------------------------------
 
-The forwarding loop runs from the execute result register of the RMW pipeline (``new_q[ZAM_STAGE_EXEC+1]`` in ``zam_lb_rmw``) back to itself. ``zam_int_alu`` takes the two result words and the value chosen from the other forwarding sources as three separate inputs, computes the add, the compare and the logic result for each of them, and picks the result in one AND-OR level whose selects come from registers. The loop is therefore one 64-bit add, that select and the load enable of the register. The flat run gives every path between registers at least 423.8 ps, so the loop has at least that. On the line buffer RTL before the register gained its reset and load enable, a unit run gave 720.9 ps on the loop, with 28 of its 29 cells in the add.
+The forwarding loop runs from the execute result register of the RMW pipeline (``new_q[ZAM_STAGE_EXEC+1]`` in ``zam_lb_rmw``) back to itself. ``zam_int_alu`` takes the two result words and the value chosen from the other forwarding sources as three separate inputs, computes the add, the compare and the logic result for each of them, and picks the result in one AND-OR level whose selects come from registers. The loop is therefore one 64-bit add, that select and the load enable of the register. The flat run gives every path between registers at least 376.6 ps, so the loop has at least that. On the line buffer RTL before the register gained its reset and load enable, a unit run gave 720.9 ps on the loop, with 28 of its 29 cells in the add.
 
 The register is cleared at reset and loaded only by a pass in the execute stage. On a gate netlist an unreset value there reaches ``new_o`` as an X through terms that are constant in silicon, is written into a bank with its check bits and returns as an X on ``irq_o``.
 
@@ -426,8 +426,8 @@ Command                                                Result  Figures
 Not run
 =======
 
-- A finished placement of the whole block (Whole block, placed). The own level of ``zam_top`` is in no layout unit.
-- Layouts of the units with the current SDC, and of the five units listed as not started.
-- A layout of ``fill_stage`` with 64-bit words.
-- ``make synth-hier`` on the shipped RTL, and the gate-level checks on its netlist.
+- The placed run of the shipped RTL. The one placed run is of the RTL before the third append cycle, and no timing repair, clock tree or route of the whole block has been run.
+- Layouts with the current SDC of the eight units that passed with the previous port constraints, unless Layout results gives them, and any layout of the eleven units under Units without a pass with the current SDC.
+- Port budgets taken from the hierarchical run for the paths that run through a unit from input to output. Every port of every unit carries the uniform 30 % budget.
+- Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.
