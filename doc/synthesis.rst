@@ -411,17 +411,16 @@ second to 33rd cycle                  ``req_ready_o``, ``rcq_ready_o``, ``lrd0_r
 Gate-level results
 ------------------
 
-Both checks pass on the flat netlist of ``make synth`` (388,682 cells and 49,329 flops, the 28 macros included). Times are wall-clock on a shared machine, and the memory is that of the largest process.
+Both checks pass on the flat netlist of ``make synth`` of the shipped RTL (389,012 cells and 49,660 flops, the 28 macros included). Times are wall-clock on a shared machine, and the memory is that of the largest process.
 
 =====================================================  ======  ==============================================================================================
 Command                                                Result  Figures
 =====================================================  ======  ==============================================================================================
-``make gate-x``                                        pass    Both resets, 14 control outputs known over 33 cycles. 2 min 8 s, 3.9 GB.
-``make gatesim``                                       pass    ``directed_int``, 240 operations in 578 cycles, no unknown output. 6 min 40 s, 3.9 GB.
-``make gatesim GATE_TEST=perf_counters``               pass    2,816 operations with 87 recalls, 97 wakes and 22 barrier releases in 3,579 cycles, no unknown output. 18 min 39 s, 3.9 GB.
+``make gate-x``                                        pass    Both resets, 14 control outputs known over 33 cycles. 1 min 14 s, 3.9 GB.
+``make gatesim``                                       pass    ``directed_int``, 240 operations in 578 cycles, no unknown output. 3 min 13 s, 3.9 GB.
 =====================================================  ======  ==============================================================================================
 
-``make gate-x`` and ``directed_int`` also pass on the hierarchical netlist of the RTL before the compare match and the lookup change. No other top-level test has run on a netlist of the shipped RTL.
+No other top-level test has run on a netlist of the shipped RTL.
 
 Not run
 =======
