@@ -418,6 +418,7 @@ Command                                                Result  Figures
 =====================================================  ======  ==============================================================================================
 ``make gate-x``                                        pass    Both resets, 14 control outputs known over 33 cycles. 1 min 14 s, 3.9 GB.
 ``make gatesim``                                       pass    ``directed_int``, 240 operations in 578 cycles, no unknown output. 3 min 13 s, 3.9 GB.
+``make gatesim GATE_TEST=perf_counters``               pass    2,816 operations with 90 recalls, 97 wakes and 22 barrier releases in 3,622 cycles, no unknown output. 10 min 53 s, 3.9 GB.
 =====================================================  ======  ==============================================================================================
 
 No other top-level test has run on a netlist of the shipped RTL.

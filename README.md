@@ -111,7 +111,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | mutants | every row killed | 32 of 32 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | under 45 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1` (Verification, section CI run time) | `.ci/run` |
 | layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 4 of the 23 listed units pass with the current SDC, 8 more passed with the previous port constraints, 11 have no pass | `make pnr` |
-| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` (240 ops, 578 cycles) passes on the flat netlist, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
+| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass on the flat netlist, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 3,666,534 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
 
