@@ -268,25 +268,25 @@ Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup 
 ``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
 ``zam_response``         45,913  0         0           463.3     72.2     663.9     19.5
 ``fill_stage_wide``      36,999  0         0           332.9     87.4     603.8     38.6
+``zam_ingress``          26,732  0         0           653.2     93.4     779.3     39.7
+``zam_fp_alu``           15,946  0         0           44.0      90.8     841.6     39.7
+``zam_int_alu``          15,929  0         0           6.5       301.5    443.7     255.5
 ``zam_csr``              14,559  0         0           446.9     83.9     793.8     37.1
+``fill_poison``          12,405  0         0           711.0     93.8     780.3     41.4
+``zam_lb_wake``          9,544   0         0           56.7      90.6     489.3     40.3
 =======================  ======  ========  ==========  ========  =======  ========  =======
 
-The second table has runs with the previous port constraints, which launched and captured every port delay at the ideal clock edge. ``zam_fp_alu``, ``zam_int_alu``, ``zam_lb_wake`` and ``zam_ingress`` ran without the 20 ps hold margin, and ``zam_lb_bank_sched`` with the hold buffer limit raised to the instance count. These units have not been run with the current SDC.
+The second table has runs with the previous port constraints, which launched and captured every port delay at the ideal clock edge. ``zam_lb_bank_sched`` ran with the hold buffer limit raised to the instance count. These units have not passed with the current SDC.
 
 =====================  ======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =====================  ======  ========  ==========  ========  =======  ========  =======
-``zam_fp_alu``         15,949  0         0           120.1     33.8     904.1     39.7
-``zam_int_alu``        15,929  0         0           6.5       301.5    443.7     255.5
-``zam_lb_wake``        9,544   0         0           56.7      27.1     489.3     40.3
-``zam_ingress``        27,093  0         0           488.8     24.6     780.5     39.9
 ``zam_barrier``        33,955  0         0           234.2     47.8     720.6     13.0
 ``zam_watch_table``    46,137  0         0           116.1     49.7     740.0     40.9
-``zam_fill_poison``    12,409  0         0           659.7     34.8     757.0     41.4
 ``zam_lb_bank_sched``  37,715  0         0           105.3     30.9     488.9     31.9
 =====================  ======  ========  ==========  ========  =======  ========  =======
 
-Slacks are in picoseconds. ``zam_int_alu`` has no register, and its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path.
+Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. ``zam_fp_alu`` has 44.0 ps at WC with the current SDC, against 120.1 ps with the previous one, on the path from ``fmt_i`` into the first stage (``s1_small_q``). Its inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
 With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage_wide`` is ``zam_fill_stage`` with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out.
 
@@ -427,7 +427,7 @@ Not run
 =======
 
 - The placed run of the shipped RTL. The one placed run is of the RTL before the third append cycle, and no timing repair, clock tree or route of the whole block has been run.
-- Layouts with the current SDC of the eight units that passed with the previous port constraints, unless Layout results gives them, and any layout of the eleven units under Units without a pass with the current SDC.
+- Layouts with the current SDC of the three units that passed with the previous port constraints only, and of the eleven units under Units without a pass.
 - Port budgets taken from the hierarchical run for the paths that run through a unit from input to output. Every port of every unit carries the uniform 30 % budget.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.
