@@ -268,6 +268,8 @@ Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup 
 ``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
 ``zam_response``         45,913  0         0           463.3     72.2     663.9     19.5
 ``fill_stage_wide``      36,999  0         0           332.9     87.4     603.8     38.6
+``zam_watch_table``      45,843  0         0           108.6     92.8     751.9     40.9
+``zam_barrier``          33,910  0         0           51.9      93.0     734.2     13.8
 ``zam_ingress``          26,732  0         0           653.2     93.4     779.3     39.7
 ``zam_fp_alu``           15,946  0         0           44.0      90.8     841.6     39.7
 ``zam_int_alu``          15,929  0         0           6.5       301.5    443.7     255.5
@@ -276,17 +278,15 @@ Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup 
 ``zam_lb_wake``          9,544   0         0           56.7      90.6     489.3     40.3
 =======================  ======  ========  ==========  ========  =======  ========  =======
 
-The second table has runs with the previous port constraints, which launched and captured every port delay at the ideal clock edge. ``zam_lb_bank_sched`` ran with the hold buffer limit raised to the instance count. These units have not passed with the current SDC.
+The second table has the one unit that has passed only with the previous port constraints, which launched and captured every port delay at the ideal clock edge. It ran with the hold buffer limit raised to the instance count.
 
 =====================  ======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =====================  ======  ========  ==========  ========  =======  ========  =======
-``zam_barrier``        33,955  0         0           234.2     47.8     720.6     13.0
-``zam_watch_table``    46,137  0         0           116.1     49.7     740.0     40.9
 ``zam_lb_bank_sched``  37,715  0         0           105.3     30.9     488.9     31.9
 =====================  ======  ========  ==========  ========  =======  ========  =======
 
-Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. ``zam_fp_alu`` has 44.0 ps at WC with the current SDC, against 120.1 ps with the previous one, on the path from ``fmt_i`` into the first stage (``s1_small_q``). Its inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
+Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. Three units have less setup slack at WC with the current SDC than with the previous one: ``zam_fp_alu`` 44.0 ps against 120.1 ps, from ``fmt_i`` into its first stage, ``zam_barrier`` 51.9 ps against 234.2 ps, from ``ctrl_i`` into ``out_barrier_q``, and ``zam_watch_table`` 108.6 ps against 116.1 ps. Their inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
 With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage_wide`` is ``zam_fill_stage`` with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out.
 
@@ -427,7 +427,7 @@ Not run
 =======
 
 - The placed run of the shipped RTL. The one placed run is of the RTL before the third append cycle, and no timing repair, clock tree or route of the whole block has been run.
-- Layouts with the current SDC of the three units that passed with the previous port constraints only, and of the eleven units under Units without a pass.
+- Layouts with the current SDC of ``lb_bank_sched``, which passed with the previous port constraints only, and of the eleven units under Units without a pass.
 - Port budgets taken from the hierarchical run for the paths that run through a unit from input to output. Every port of every unit carries the uniform 30 % budget.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.
