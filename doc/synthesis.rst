@@ -260,7 +260,7 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL. The first table has the runs with the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four threads, two layouts at a time on eight cores.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL. All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, at most two layouts at a time on eight cores.
 
 =======================  ======  ========  ==========  ========  =======  ========  =======
 Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
@@ -268,6 +268,7 @@ Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup 
 ``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
 ``zam_response``         45,913  0         0           463.3     72.2     663.9     19.5
 ``fill_stage_wide``      36,999  0         0           332.9     87.4     603.8     38.6
+``zam_lb_bank_sched``    35,369  0         0           133.6     78.0     504.6     34.7
 ``zam_watch_table``      45,843  0         0           108.6     92.8     751.9     40.9
 ``zam_barrier``          33,910  0         0           51.9      93.0     734.2     13.8
 ``zam_ingress``          26,732  0         0           653.2     93.4     779.3     39.7
@@ -277,14 +278,6 @@ Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup 
 ``fill_poison``          12,405  0         0           711.0     93.8     780.3     41.4
 ``zam_lb_wake``          9,544   0         0           56.7      90.6     489.3     40.3
 =======================  ======  ========  ==========  ========  =======  ========  =======
-
-The second table has the one unit that has passed only with the previous port constraints, which launched and captured every port delay at the ideal clock edge. It ran with the hold buffer limit raised to the instance count.
-
-=====================  ======  ========  ==========  ========  =======  ========  =======
-Unit                   Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
-=====================  ======  ========  ==========  ========  =======  ========  =======
-``zam_lb_bank_sched``  37,715  0         0           105.3     30.9     488.9     31.9
-=====================  ======  ========  ==========  ========  =======  ========  =======
 
 Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. Three units have less setup slack at WC with the current SDC than with the previous one: ``zam_fp_alu`` 44.0 ps against 120.1 ps, from ``fmt_i`` into its first stage, ``zam_barrier`` 51.9 ps against 234.2 ps, from ``ctrl_i`` into ``out_barrier_q``, and ``zam_watch_table`` 108.6 ps against 116.1 ps. Their inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
@@ -427,7 +420,7 @@ Not run
 =======
 
 - The placed run of the shipped RTL. The one placed run is of the RTL before the third append cycle, and no timing repair, clock tree or route of the whole block has been run.
-- Layouts with the current SDC of ``lb_bank_sched``, which passed with the previous port constraints only, and of the eleven units under Units without a pass.
+- Layouts with the current SDC of the eleven units under Units without a pass.
 - Port budgets taken from the hierarchical run for the paths that run through a unit from input to output. Every port of every unit carries the uniform 30 % budget.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.

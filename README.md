@@ -110,7 +110,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 32 of 32 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1` (Verification, section CI run time) | `.ci/run` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 11 of the 23 listed units pass with the current SDC, 1 more passed with the previous port constraints, 11 have no pass | `make pnr` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 12 of the 23 listed units pass, 11 have no pass | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass on the flat netlist, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 3,666,534 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
@@ -120,7 +120,7 @@ The protocol models pass in `make model` (672,029 and 3,666,534 states). `make s
 ## Known issues
 
 - The placed run of the whole block fails setup at WC by up to 1,066.7 ps on 8,538 endpoints, without timing repair: the reset register's net, the line-port inputs into the MSHR file, the directory, the table and the poisoned-fill queues, and the paths from the directory state through the tracker's issue pick. It ran on the RTL before the third append cycle, which took the victim stage off the paths into the chain and the combiner, and it has not been repeated (Synthesis, section Whole block, placed).
-- Layout is not complete, so `make pnr` on the whole list fails. `lb_bank_array`, `zam_response`, `zam_watch_table`, `zam_barrier`, `fill_stage_wide`, `zam_ingress`, `zam_fp_alu`, `zam_int_alu`, `zam_csr`, `fill_poison` and `zam_lb_wake` pass with the current SDC. `lb_bank_sched` passed with the previous port constraints only. Eleven units have no pass (Synthesis, sections Layout results and Units without a pass).
+- Layout is not complete, so `make pnr` on the whole list fails. `lb_bank_array`, `zam_response`, `zam_watch_table`, `zam_barrier`, `fill_stage_wide`, `zam_ingress`, `zam_fp_alu`, `zam_int_alu`, `zam_csr`, `fill_poison`, `zam_lb_wake` and `lb_bank_sched` pass with the current SDC. Eleven units have no pass (Synthesis, sections Layout results and Units without a pass).
 - `zam_tracker`, `zam_combiner` and `fill_table` missed setup at WC by 1.8 ps, 2.8 ps and 6.0 ps before the detailed route in runs with the previous SDC, and the shipped tracker has had no layout run. `fill_victim`, `fill_mshr` and `fill_wb_lanes` were stopped for memory or time, and five units have not been started (Synthesis, section Units without a pass).
 - Five units have less than 200 ps of setup slack in unit synthesis, on port-to-port paths: `zam_tracker` 95.8 ps, `zam_recall_engine` 123.7 ps, `lb_directory` 125.0 ps, `fill_wb_stage` 152.7 ps and `zam_combiner` 178.1 ps, while layout cost the units with both figures 63.2 ps to 330.3 ps (Synthesis, section Unit synthesis).
 - abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 314.2 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
