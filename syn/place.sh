@@ -19,8 +19,14 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # time and memory on the whole block, because they run the resizer and the
 # global router again inside the placement loop. Cells are then placed for
 # wire length only.
+#
+# abc buffers every net of high fanout as a chain of BUFx2 with ten loads
+# each, which is 13 buffers deep on a net of 130 loads and deeper on the reset.
+# Timing-driven placement would remove those buffers first. Without it they are
+# removed at the floorplan (REMOVE_ABC_BUFFERS), so that the resizer's repair
+# after global placement builds buffer trees that follow the placed loads.
 flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  CORE_UTILIZATION=40 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 "$@")
+  CORE_UTILIZATION=40 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 REMOVE_ABC_BUFFERS=1 "$@")
 
 flow_var() {
   "${flow[@]}" -s "print-$1" | sed -n "s/^$1: //p"
