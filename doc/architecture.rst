@@ -19,7 +19,7 @@ Units
      - decode, legality and alignment, free-entry allocation and credits behind a registered ready, dispatch to chain, barrier or error
      - flops
    * - ``zam_tracker``
-     - chains of groups per slot, append stage, issue arbiter, passes in flight per slot, first-pass-owed bits
+     - chains of groups per slot, append stage, issue arbiter, passes in flight per slot, first-pass-owed bits, copies of the line-valid state and the recall block
      - control in flops, entry RAM 64 x 187
    * - ``zam_combiner``
      - open-group table of 8, merge decision at link time, pipelined folds, member prefixes, return values at response time
@@ -116,7 +116,7 @@ Issue
 
 Each cycle the tracker issues one group from the slots whose head group is ready: line valid, group not busy, no recall block and no FP interlock. A slot with its first pass owed wins. Issue reads the entry RAM and the group RAM and hands the pass to the line buffer. Issue is the only place where an op waits. After an FP pass the slot does not issue again for three cycles, so the next pass can take the FP result from forwarding.
 
-The readiness of the head group is kept in one flop per slot, so the arbiter request is a flop output ANDed with flop outputs of other units:
+The arbiter request of a slot is an AND of tracker flops only, so no input port of the tracker reaches the arbiter:
 
 .. list-table::
    :header-rows: 1
@@ -124,11 +124,18 @@ The readiness of the head group is kept in one flop per slot, so the arbiter req
    * - Term
      - Source
    * - chain valid, head group not busy, FP gap over
-     - per-slot ready flop in the tracker
+     - per-slot ready flop
    * - line valid
-     - directory state flop
+     - per-slot copy of the directory state
    * - no recall block, or first pass owed
-     - recall engine block flop and tracker owed flop
+     - per-slot copy of the recall block, and the owed flop
+
+The directory and the recall engine are laid out as separate units, so a request built from their flops would start at a tracker input with the port delay already spent. We keep the two conditions in the tracker instead, loaded from values of the next cycle:
+
+- The valid copy of a slot follows the events that the directory applies. A release, a drain, a filling report or an allocation of the slot clears it and a ready report sets it, with the directory's priority (release, drain, ready, filling, allocation). It therefore equals ``dir.state == ZAM_SLOT_VALID`` in every cycle, which the tracker checker asserts.
+- The recall engine drives the block of the next cycle (``recall_block_next_o``) and the tracker registers it. The engine builds it from its entry flops and the lookup result, not through its next-state logic. An entry in BLOCK or READ blocks its slot, an entry in WRITE blocks it up to the cycle of its handoff, and a lookup that misses the pending-write-back table and finds the line held blocks the held slot. The recall engine checker asserts that the registered vector equals the slots of its entries in BLOCK, READ and WRITE.
+
+Neither copy adds a cycle. The tracker sees a slot valid, blocked or unblocked in the same cycle as the directory or the recall engine state shows it.
 
 Issue never looks at the combiner in the same cycle. A group is busy in the two cycles after an op links into it, which are the cycles of the combiner's fold and write. The tracker records the slot of the previous cycle's link and derives busy from it. Links always go to the tail of a chain, so a head group can only be busy while it is the tail or the group just before it. The ready flop of a slot is computed from:
 
@@ -143,9 +150,9 @@ Whether a link joins the tail group or opens a new one is decided in the same cy
 
 The arbiter splits the 128 slots into eight groups of 16. Each group has its own round-robin pointer, and a round-robin pointer over the eight groups picks among groups with a request. Both levels work in the same cycle on the OR of each group's requests. A group pointer moves only when its group wins, so a slot that keeps requesting is served within 128 issues while no first pass is owed. The first-pass-owed filter is applied to the whole request vector before both levels. Both levels are built as one select tree, in which each node ranks its halves by owed request and by position against the pointers, so the winner's slot and head group come out of the tree and the chain reads the head group from it.
 
-The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. The merge decision does not wait for the arbiter. The tracker keeps the A3 slot decoded in flops, and the op opens a new group whenever its slot requests issue with a single group in that cycle (``close_append``). Every issue that closes the group the op would join is covered, because such a slot must request. The rule costs a merge when another slot wins, and when a bubble request or a refill read gates the issue after the pick. The op then opens a new group behind the open one, which only makes the groups smaller. The rule keeps the arbiter off the path through the merge decision into the chain. The request vector still reads the slot state and the recall block, which come from flops.
+The combiner closes the open group of a slot when the issued group is the slot's tail. The close is decided from the slot number and from whether the issued head is also the tail, which the chain flops give directly, not from the group number read out of the chain. The merge decision does not wait for the arbiter. The tracker keeps the A3 slot decoded in flops, and the op opens a new group whenever its slot requests issue with a single group in that cycle (``close_append``). Every issue that closes the group the op would join is covered, because such a slot must request. The rule costs a merge when another slot wins, and when a bubble request or a refill read gates the issue after the pick. The op then opens a new group behind the open one, which only makes the groups smaller. The rule keeps the arbiter off the path through the merge decision into the chain. The request vector reads tracker flops only.
 
-Reset, a bubble request and a refill read gate the issue after the pick, to keep the reset port off the arbiter. Ready flops and the record of the last link are reset to zero.
+Reset, a bubble request and a refill read gate the issue after the pick, to keep the reset port off the arbiter. Ready flops, the record of the last link and both copies are reset to zero, which matches a directory reset to invalid and a recall engine with every entry free.
 
 Read-modify-write pipeline
 --------------------------

@@ -31,7 +31,7 @@ interface zam_dir_if
       output alloc_line_addr,
       output touch_valid,
       output touch_slot,
-      input state
+      input state  // the tracker checker compares its own valid copy with it
   );
 
   modport directory(

@@ -26,7 +26,7 @@ module zam_recall_engine
     /* verilator lint_on UNUSEDSIGNAL */
 
     // TRACKER
-    output logic [ZAM_SLOTS-1:0] recall_block_o,
+    output logic [ZAM_SLOTS-1:0] recall_block_next_o,  // block of the next cycle
     input  logic [ZAM_SLOTS-1:0] inflight_zero_i,
     input  logic [ZAM_SLOTS-1:0] first_pass_owed_i,
     input  logic [ZAM_SLOTS-1:0] slot_busy_i,
@@ -537,26 +537,41 @@ module zam_recall_engine
   end
 
   // ISSUE BLOCK PER SLOT
-  logic [ZAM_SLOTS-1:0] recall_block_q;
+  // The tracker registers the block of the next cycle. It is built from the
+  // entry flops and the lookup result instead of state_d, which keeps the
+  // table hit and the write-back ready a few gates from the port.
+  logic [ZAM_RECALLS-1:0] block_kept;
+  logic                   block_taken;
+  logic [   ZAM_WAYS-1:0] held_first;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      recall_block_q <= '0;
-    end else begin
-      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-        logic blocked;
-        blocked = 1'b0;
-        for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
-          if ((state_d[entry] inside {BLOCK, READ, WRITE}) && (slot_d[entry] == ZAM_SLOT_W'(slot)))
-          begin
-            blocked = 1'b1;
-          end
-        end
-        recall_block_q[slot] <= blocked;
-      end
+  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_block_kept
+    assign block_kept[entry] = (state_q[entry] inside {BLOCK, READ}) || ((state_q[entry] == WRITE)
+        && !(handoff && (write_entry == ENTRY_W'(entry))));
+  end
+
+  assign block_taken = lookup2_valid_q && (state_q[lookup2_entry_q] == LOOKUP) && !wb_table_hit_i;
+
+  // Lowest held way, as u_held picks it.
+  for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_held_first
+    if (way == 0) begin : g_lowest
+      assign held_first[way] = held_way[way];
+    end else begin : g_upper
+      assign held_first[way] = held_way[way] && (held_way[way-1:0] == '0);
     end
   end
 
-  assign recall_block_o = recall_block_q;
+  always_comb begin
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      zam_slot_t index;
+      index = ZAM_SLOT_W'(slot);
+      recall_block_next_o[slot] = block_taken && (lookup_set == index[ZAM_SLOT_W-1:ZAM_WAY_W])
+          && held_first[index[ZAM_WAY_W-1:0]];
+      for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+        if (block_kept[entry] && (slot_q[entry] == index)) begin
+          recall_block_next_o[slot] = 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule

@@ -237,7 +237,7 @@ module zam_top
   logic                                              refill_req_ready;
 
   // RECALL ENGINE
-  logic           [   ZAM_SLOTS-1:0]                 recall_block;
+  logic           [   ZAM_SLOTS-1:0]                 recall_block_next;
   logic           [   ZAM_SLOTS-1:0]                 recall_inflight_zero;
   logic           [   ZAM_SLOTS-1:0]                 recall_first_pass_owed;
   logic           [ ZAM_RECALLS-1:0]                 recall_block_valid;
@@ -271,7 +271,7 @@ module zam_top
       .dir                  (dir_bus),
       .alloc_valid_i        (dir_bus.alloc_valid),
       .alloc_slot_i         (dir_bus.alloc_slot),
-      .recall_block_o       (recall_block),
+      .recall_block_next_o  (recall_block_next),
       .inflight_zero_i      (recall_inflight_zero),
       .first_pass_owed_i    (recall_first_pass_owed),
       .slot_busy_i          (victim_bus.slot_busy),
@@ -362,7 +362,7 @@ module zam_top
       .pass                  (pass_bus),
       .residency             (residency_bus),
       .free                  (free_bus),
-      .recall_block_i        (recall_block),
+      .recall_block_next_i   (recall_block_next),
       .inflight_zero_o       (recall_inflight_zero),
       .first_pass_owed_o     (recall_first_pass_owed),
       .refill_req_valid_o    (refill_req_valid),

@@ -13,7 +13,7 @@ module zam_tracker
           zam_free_if.sink      free,
 
     // RECALL
-    input  logic [ZAM_SLOTS-1:0] recall_block_i,
+    input  logic [ZAM_SLOTS-1:0] recall_block_next_i,  // block of the next cycle
     output logic [ZAM_SLOTS-1:0] inflight_zero_o,
     output logic [ZAM_SLOTS-1:0] first_pass_owed_o,
 
@@ -221,6 +221,36 @@ module zam_tracker
       .chain_single_o  (chain_single)
   );
 
+  // ISSUE CONDITIONS OF OTHER UNITS
+  // The line-valid bit and the recall block are kept in tracker flops, so the
+  // arbiter starts at the top of the cycle. The valid bit takes the residency
+  // events and the allocation in the directory's order, and the checker holds
+  // it equal to the directory state.
+  logic [ZAM_SLOTS-1:0] slot_valid_q;
+  logic [ZAM_SLOTS-1:0] recall_block_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_valid_q   <= '0;
+      recall_block_q <= '0;
+    end else begin
+      recall_block_q <= recall_block_next_i;
+      for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+        zam_slot_t index;
+        index = ZAM_SLOT_W'(slot);
+        if ((residency.release_valid && (residency.release_slot == index)) ||
+            (residency.drain_valid && (residency.drain_slot == index))) begin
+          slot_valid_q[slot] <= 1'b0;
+        end else if (residency.ready_valid && (residency.ready_slot == index)) begin
+          slot_valid_q[slot] <= 1'b1;
+        end else if ((residency.filling_valid && (residency.filling_slot == index)) ||
+            (dir.alloc_valid && (dir.alloc_slot == index))) begin
+          slot_valid_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ISSUE
   zam_tracker_issue u_issue (
       .clk_i            (clk_i),
@@ -233,8 +263,8 @@ module zam_tracker
       .link_valid_i     (link),
       .link_slot_i      (link_slot),
       .append_slot_i    (link_slot_onehot_q),
-      .slot_state_i     (dir.state),
-      .recall_block_i   (recall_block_i),
+      .slot_valid_i     (slot_valid_q),
+      .recall_block_i   (recall_block_q),
       .bubble_i         (pass.bubble),
       .hold_i           (refill_read),
       .held_valid_i     (residency.held_valid),

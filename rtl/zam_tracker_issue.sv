@@ -18,14 +18,14 @@ module zam_tracker_issue
     input logic      [ZAM_SLOTS-1:0] append_slot_i,  // decoded slot of the op in A3
 
     // SLOT CONDITIONS
-    input zam_slot_state_e [     ZAM_SLOTS-1:0] slot_state_i,
-    input logic            [     ZAM_SLOTS-1:0] recall_block_i,
-    input logic                                 bubble_i,
-    input logic                                 hold_i,
-    input logic            [ZAM_FILL_LANES-1:0] held_valid_i,
-    input zam_slot_t       [ZAM_FILL_LANES-1:0] held_slot_i,
-    input logic                                 retire_valid_i,
-    input zam_slot_t                            retire_slot_i,
+    input logic      [     ZAM_SLOTS-1:0] slot_valid_i,  // directory state is valid
+    input logic      [     ZAM_SLOTS-1:0] recall_block_i,
+    input logic                           bubble_i,
+    input logic                           hold_i,
+    input logic      [ZAM_FILL_LANES-1:0] held_valid_i,
+    input zam_slot_t [ZAM_FILL_LANES-1:0] held_slot_i,
+    input logic                           retire_valid_i,
+    input zam_slot_t                      retire_slot_i,
 
     // SELECTION
     output logic                       issue_valid_o,
@@ -149,13 +149,13 @@ module zam_tracker_issue
   logic [GROUPS-1:0]                  group_mask_q;  // groups above the last winner
 
   // REQUESTS
-  // Only flop outputs meet here, so arbitration starts at the top of the cycle.
+  // Only tracker flops meet here, so arbitration starts at the top of the cycle.
   logic [ZAM_SLOTS-1:0]                 ready;
   logic [ZAM_SLOTS-1:0]                 ready_owed;
   logic                                 allow;
 
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_ready
-    assign ready[slot] = ready_q[slot] && (slot_state_i[slot] == ZAM_SLOT_VALID) &&
+    assign ready[slot] = ready_q[slot] && slot_valid_i[slot] &&
         !(recall_block_i[slot] && !owed_q[slot]);
   end
 
@@ -164,7 +164,7 @@ module zam_tracker_issue
   // TWO-LEVEL ROUND ROBIN
   // Groups of 16 slots take turns, and so do the slots of a group. The winner
   // carries its slot, head group and close flags through one select tree, so
-  // the late directory state never meets an encoded index and a head lookup.
+  // the request vector never meets an encoded index and a head lookup.
   // A slot that owes its first pass wins, so a recall cannot starve it.
   pick_t       [GROUPS-1:0]                  group_leaf;
   logic        [GROUPS-1:0][GROUP_SLOTS-1:0] member_lead;

@@ -57,7 +57,7 @@ module zam_recall_fv
   logic                                             rcs_valid;
   zam_line_addr_t                                   rcs_addr;
   logic                                             rcs_status;
-  logic           [  ZAM_SLOTS-1:0]                 recall_block;
+  logic           [  ZAM_SLOTS-1:0]                 recall_block_next;
   logic           [ZAM_RECALLS-1:0]                 block_valid;
   zam_line_addr_t [ZAM_RECALLS-1:0]                 block_addr;
   logic                                             recall_wb_valid;
@@ -80,7 +80,7 @@ module zam_recall_fv
       .dir                  (dir),
       .alloc_valid_i        (alloc_valid),
       .alloc_slot_i         (alloc_slot),
-      .recall_block_o       (recall_block),
+      .recall_block_next_o  (recall_block_next),
       .inflight_zero_i      (inflight_zero),
       .first_pass_owed_i    (first_pass_owed),
       .slot_busy_i          (slot_busy),

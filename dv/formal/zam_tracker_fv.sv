@@ -16,15 +16,15 @@ module zam_tracker_fv
     input logic       [ZAM_MEMBER_W-1:0] join_index,
 
     // SLOT CONDITIONS
-    input zam_slot_state_e [     ZAM_SLOTS-1:0] slot_state,
-    input logic            [     ZAM_SLOTS-1:0] recall_block,
-    input logic                                 bubble,
-    input logic                                 refill_read,
-    input zam_slot_t                            refill_slot,
-    input logic            [ZAM_FILL_LANES-1:0] held_valid,
-    input zam_slot_t       [ZAM_FILL_LANES-1:0] held_slot,
-    input logic                                 retire_valid,
-    input zam_slot_t                            retire_slot
+    input logic      [     ZAM_SLOTS-1:0] slot_valid,
+    input logic      [     ZAM_SLOTS-1:0] recall_block,
+    input logic                           bubble,
+    input logic                           refill_read,
+    input zam_slot_t                      refill_slot,
+    input logic      [ZAM_FILL_LANES-1:0] held_valid,
+    input zam_slot_t [ZAM_FILL_LANES-1:0] held_slot,
+    input logic                           retire_valid,
+    input zam_slot_t                      retire_slot
 );
 
   // DEVICE UNDER PROOF
@@ -82,7 +82,7 @@ module zam_tracker_fv
       .link_valid_i     (push_valid || join_valid),
       .link_slot_i      (link_slot),
       .append_slot_i    ('0),
-      .slot_state_i     (slot_state),
+      .slot_valid_i     (slot_valid),
       .recall_block_i   (recall_block),
       .bubble_i         (bubble),
       .hold_i           (refill_read),

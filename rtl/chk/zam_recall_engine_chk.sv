@@ -17,7 +17,7 @@ module zam_recall_engine_chk
     // DIRECTORY AND TRACKER
     input zam_slot_state_e [ZAM_SLOTS-1:0] state,
     input zam_tag_t        [ZAM_SLOTS-1:0] tag,
-    input logic            [ZAM_SLOTS-1:0] recall_block_o,
+    input logic            [ZAM_SLOTS-1:0] recall_block_next_o,
     input logic            [ZAM_SLOTS-1:0] inflight_zero_i,
     input logic            [ZAM_SLOTS-1:0] first_pass_owed_i,
     input logic            [ZAM_SLOTS-1:0] slot_busy_i,
@@ -278,6 +278,32 @@ module zam_recall_engine_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni) open_q[index] |-> cover_line != '0);
   end
 
+  // ISSUE BLOCK OF THE TRACKER
+  // A copy of the tracker's register of the next-cycle block. It must equal
+  // the slots of the entries in BLOCK, READ or WRITE in every cycle.
+  logic [ZAM_SLOTS-1:0] recall_block_q;
+  logic [ZAM_SLOTS-1:0] entry_block;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      recall_block_q <= '0;
+    end else begin
+      recall_block_q <= recall_block_next_o;
+    end
+  end
+
+  always_comb begin
+    entry_block = '0;
+    for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+      if (entry_blocking[entry]) begin
+        entry_block[slot_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  a_block_of_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recall_block_q == entry_block);
+
   // DRAIN AND RELEASE
   a_drain_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -296,7 +322,7 @@ module zam_recall_engine_chk
   for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_force
     a_force_of_blocked_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        force_valid[entry] |-> recall_block_o[force_slot[entry]]
+        force_valid[entry] |-> recall_block_q[force_slot[entry]]
         && state[force_slot[entry]] != ZAM_SLOT_DRAINING);
 
     for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_read
@@ -312,7 +338,7 @@ module zam_recall_engine_chk
 
   a_drain_under_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      drain_valid |-> recall_block_o[drain_slot]);
+      drain_valid |-> recall_block_q[drain_slot]);
 
   a_release_with_write_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -332,7 +358,7 @@ module zam_recall_engine_chk
   for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_entry
     a_block_of_waiting_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        entry_blocking[entry] |-> recall_block_o[slot_q[entry]]);
+        entry_blocking[entry] |-> recall_block_q[slot_q[entry]]);
 
     a_entry_state_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -342,7 +368,7 @@ module zam_recall_engine_chk
 
   a_block_only_for_recalls :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      recall_block_o
+      recall_block_q
   ) <= $countones(
       entry_blocking
   ));
@@ -358,7 +384,7 @@ module zam_recall_engine_chk
         recall_wb_valid_o,
         read_valid,
         recall_block_valid_o,
-        recall_block_o
+        recall_block_next_o
       }
   ));
 
@@ -376,7 +402,7 @@ bind zam_recall_engine zam_recall_engine_chk u_zam_recall_engine_chk (
     .rcs_status_o         (rcs_status_o),
     .state                (dir.state),
     .tag                  (dir.tag),
-    .recall_block_o       (recall_block_o),
+    .recall_block_next_o  (recall_block_next_o),
     .inflight_zero_i      (inflight_zero_i),
     .first_pass_owed_i    (first_pass_owed_i),
     .slot_busy_i          (slot_busy_i),

@@ -52,6 +52,7 @@ module zam_tracker_chk
     input zam_entry_t                        close_group_i,
     input logic            [ZAM_ENTRIES-1:0] group_busy_i,
     input zam_slot_state_e [  ZAM_SLOTS-1:0] slot_state_i,
+    input logic            [  ZAM_SLOTS-1:0] slot_valid_i,
     input logic                              bubble_i,
     input logic                              pass_valid_i,
     input zam_pass_t                         pass_i,
@@ -385,6 +386,17 @@ module zam_tracker_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_valid_i |-> (slot_state_i[issue_slot_i] == ZAM_SLOT_VALID) && chain_nonempty_i[issue_slot_i]);
 
+  // The arbiter reads the tracker's own copy of the line-valid state, which
+  // must equal the directory in every cycle.
+  logic [ZAM_SLOTS-1:0] state_valid;
+
+  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_state_valid
+    assign state_valid[slot] = slot_state_i[slot] == ZAM_SLOT_VALID;
+  end
+
+  a_slot_valid_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_valid_i == state_valid);
+
   // The head group from the select tree is the chain head of the looked-up
   // slot in every cycle, also without an issue, because the group ports are
   // unqualified.
@@ -563,6 +575,7 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .close_group_i     (merge.close_group),
     .group_busy_i      (merge.group_busy),
     .slot_state_i      (dir.state),
+    .slot_valid_i      (slot_valid_q),
     .bubble_i          (pass.bubble),
     .pass_valid_i      (pass.valid),
     .pass_i            (pass.pass),
@@ -575,7 +588,7 @@ bind zam_tracker zam_tracker_chk u_zam_tracker_chk (
     .release_valid_i   (residency.release_valid),
     .release_slot_i    (residency.release_slot),
     .release_refill_i  (residency.release_refill),
-    .recall_block_i    (recall_block_i),
+    .recall_block_i    (recall_block_q),
     .inflight_zero_i   (inflight_zero_o),
     .first_pass_owed_i (first_pass_owed_o),
     .refill_read_i     (refill_read),

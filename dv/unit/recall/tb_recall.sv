@@ -33,7 +33,8 @@ module tb_recall;
   logic                        rcs_status;
   logic                        alloc_valid;
   zam_slot_t                   alloc_slot;
-  logic      [      SLOTS-1:0] recall_block;
+  logic      [      SLOTS-1:0] recall_block_next;
+  logic      [      SLOTS-1:0] recall_block;  // the tracker's register of the block
   logic      [      SLOTS-1:0] inflight_zero;
   logic      [      SLOTS-1:0] owed_bits;
   logic      [      SLOTS-1:0] slot_busy;
@@ -66,6 +67,10 @@ module tb_recall;
   assign dir.plru = '0;
   assign bank.fill_ready = '0;
 
+  always_ff @(posedge clk) begin
+    recall_block <= rst_n ? recall_block_next : '0;
+  end
+
   zam_recall_engine u_dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -79,7 +84,7 @@ module tb_recall;
       .dir                  (dir),
       .alloc_valid_i        (alloc_valid),
       .alloc_slot_i         (alloc_slot),
-      .recall_block_o       (recall_block),
+      .recall_block_next_o  (recall_block_next),
       .inflight_zero_i      (inflight_zero),
       .first_pass_owed_i    (owed_bits),
       .slot_busy_i          (slot_busy),

@@ -57,7 +57,8 @@ module tb_tracker;
   zam_split_if split ();
   zam_ctrl_t ctrl;
 
-  logic [ZAM_SLOTS-1:0] recall_block_q;
+  logic [ZAM_SLOTS-1:0] recall_block_next;  // as the recall engine drives it
+  logic [ZAM_SLOTS-1:0] recall_block_q;  // the tracker's register of it
   logic [ZAM_SLOTS-1:0] inflight_zero;
   logic [ZAM_SLOTS-1:0] first_pass_owed;
   logic refill_valid;
@@ -79,7 +80,7 @@ module tb_tracker;
       .pass                  (pass),
       .residency             (residency),
       .free                  (free),
-      .recall_block_i        (recall_block_q),
+      .recall_block_next_i   (recall_block_next),
       .inflight_zero_o       (inflight_zero),
       .first_pass_owed_o     (first_pass_owed),
       .refill_req_valid_o    (refill_valid),
@@ -91,6 +92,10 @@ module tb_tracker;
       .perf_merged_o         (perf_merged),
       .perf_set_full_hold_o  (perf_set_full_hold)
   );
+
+  always @(posedge clk) begin
+    recall_block_q <= rst_n ? recall_block_next : '0;
+  end
 
   zam_combiner u_combiner (
       .clk_i (clk),
@@ -116,7 +121,6 @@ module tb_tracker;
   int class_weight[10] = '{25, 10, 4, 4, 4, 4, 10, 15, 12, 12};
   bit hot_mode = 1'b0;  // every random op is a 64-bit ADD on word 0 of the first line
   bit recall_on_held = 1'b0;
-  bit defer_release_state = 1'b0;
   bit traffic_on = 1'b0;
   bit merge_enable_q = 1'b1;
   bit rotate_fixed = 1'b0;  // victim choice starts at way 0
@@ -145,8 +149,6 @@ module tb_tracker;
   int acquisition_passes[ZAM_SLOTS];
   logic [ZAM_SLOTS-1:0] recall_busy_q = '0;  // mirror of recall_phase for the victim choice
   int line_serial = 0;
-  int deferred_slot = -1;
-  zam_slot_state_e deferred_state;
   logic deny_q = 1'b0;
   logic [2:0] rotate_q = '0;
 
@@ -509,8 +511,7 @@ module tb_tracker;
       owed_select[slot] = 1'b0;
       last_fp_pass[slot] = -100;
     end
-    deferred_slot = -1;
-    recall_block_q <= '0;
+    recall_block_next <= '0;
     recall_busy_q  <= '0;
     for (int index = 0; index < RING; index++) ring_valid[index] = 1'b0;
     retiring.delete();
@@ -658,11 +659,10 @@ module tb_tracker;
              ));
         if (errors < 3)
           $display(
-              "  dut chain %0d head %0d, recall phase %0d, deferred %0d",
+              "  dut chain %0d head %0d, recall phase %0d",
               u_tracker.chain_valid[slot],
               u_tracker.chain_head[slot],
-              recall_phase[slot],
-              deferred_slot
+              recall_phase[slot]
           );
       end
       owed_prev[slot] = owed;
@@ -714,7 +714,7 @@ module tb_tracker;
       acquisition_passes[slot] = 0;
       if (recall_on_held && recall_phase[slot] == 0) begin
         recall_phase[slot] = 1;
-        recall_block_q[slot] <= 1'b1;
+        recall_block_next[slot] <= 1'b1;
       end
     end
     held_pairs += int'(&residency.held_valid);
@@ -722,6 +722,17 @@ module tb_tracker;
 
     // APPEND
     check_append();
+
+    // DIRECTORY STAND-IN
+    // Residency events change the slot state at the end of their cycle, as in
+    // the directory, after the allocation of the same cycle.
+    if (residency.filling_valid) dir_state_q[residency.filling_slot] <= ZAM_SLOT_FILLING;
+    if (residency.ready_valid) dir_state_q[residency.ready_slot] <= ZAM_SLOT_VALID;
+    if (residency.drain_valid) dir_state_q[residency.drain_slot] <= ZAM_SLOT_DRAINING;
+    if (residency.release_valid) begin
+      dir_state_q[residency.release_slot] <=
+          residency.release_refill ? ZAM_SLOT_NEED_FILL : ZAM_SLOT_INVALID;
+    end
 
     // RESPONSES AND FREES
     respond();
@@ -1177,7 +1188,6 @@ module tb_tracker;
         filling_sent = 1'b1;
         residency.filling_valid <= 1'b1;
         residency.filling_slot <= ZAM_SLOT_W'(slot);
-        dir_state_q[slot] <= ZAM_SLOT_FILLING;
         fill_phase[slot] = 2;
         fill_timer[slot] = $urandom_range(1, 4);
       end else if (fill_phase[slot] == 2 && fill_timer[slot] == 0 && held_sent < ZAM_FILL_LANES)
@@ -1194,7 +1204,6 @@ module tb_tracker;
         ready_sent = 1'b1;
         residency.ready_valid <= 1'b1;
         residency.ready_slot <= ZAM_SLOT_W'(slot);
-        dir_state_q[slot] <= ZAM_SLOT_VALID;
         fill_phase[slot] = 0;
       end
     end
@@ -1211,12 +1220,6 @@ module tb_tracker;
     residency.release_valid <= 1'b0;
     residency.release_refill <= 1'b0;
 
-    // directory state that changes in the cycle after its release
-    if (deferred_slot >= 0) begin
-      dir_state_q[deferred_slot] <= deferred_state;
-      deferred_slot = -1;
-    end
-
     active = 0;
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
       active += int'(recall_phase[slot] != 0);
@@ -1227,29 +1230,20 @@ module tb_tracker;
         drain_sent = 1'b1;
         residency.drain_valid <= 1'b1;
         residency.drain_slot <= ZAM_SLOT_W'(slot);
-        dir_state_q[slot] <= ZAM_SLOT_DRAINING;
         recall_phase[slot] = 2;
         recall_timer[slot] = $urandom_range(2, 6);
-      end else if (recall_phase[slot] == 2 && !release_sent && deferred_slot < 0) begin
+      end else if (recall_phase[slot] == 2 && !release_sent) begin
         if (recall_timer[slot] > 0) begin
           recall_timer[slot]--;
         end else begin
           bit refill;
-          zam_slot_state_e next_state;
           refill = line_queue[line_index[dir_line_q[slot]]].size() > 0;
           release_sent = 1'b1;
           residency.release_valid  <= 1'b1;
           residency.release_slot   <= ZAM_SLOT_W'(slot);
           residency.release_refill <= refill;
-          next_state = refill ? ZAM_SLOT_NEED_FILL : ZAM_SLOT_INVALID;
-          if (defer_release_state && $urandom_range(0, 1) == 0) begin
-            deferred_slot  = slot;
-            deferred_state = next_state;
-          end else begin
-            dir_state_q[slot] <= next_state;
-          end
           expect_refill[slot] = refill;
-          recall_block_q[slot] <= 1'b0;
+          recall_block_next[slot] <= 1'b0;
           recall_phase[slot] = 0;
           recalls_done++;
         end
@@ -1263,7 +1257,7 @@ module tb_tracker;
         if (recall_phase[slot] == 0 && !expect_refill[slot] &&
             (dir_state_q[slot] == ZAM_SLOT_VALID || fill_phase[slot] == 3)) begin
           recall_phase[slot] = 1;
-          recall_block_q[slot] <= 1'b1;
+          recall_block_next[slot] <= 1'b1;
         end
       end
     end
@@ -1663,7 +1657,6 @@ module tb_tracker;
                     "only %0d cycles with two held reports under recall", held_pairs));
         recall_on_held = 1'b0;
         p_recall = 60;
-        defer_release_state = 1'b1;
         traffic_on = 1'b1;
         arg = 8000;
         return ACT_WAIT;
@@ -1837,14 +1830,12 @@ module tb_tracker;
         p_recall = 300;
         p_same = 30;
         p_req = 100;
-        defer_release_state = 1'b1;
         traffic_on = 1'b1;
         arg = 6000;
         return ACT_WAIT;
       end
       5: return ACT_DRAIN;
       6: begin
-        defer_release_state = 1'b0;
         traffic_on = 1'b1;
         arg = 3000;
         return ACT_WAIT;
@@ -1883,7 +1874,6 @@ module tb_tracker;
       p_refill_stall = $urandom_range(0, 50);
       fill_min = $urandom_range(2, 10);
       fill_max = fill_min + $urandom_range(0, 40);
-      defer_release_state = 1'b1;
       $display("lines %0d, req %0d, same %0d, deny %0d, bubble %0d, recall %0d", lines.size(),
                p_req, p_same, p_deny, p_bubble, p_recall);
     end
