@@ -58,7 +58,7 @@ The harnesses constrain the inputs only where the unit relies on a rule of its n
 - The entry of an armed WAIT is not armed again before its response is taken.
 - A push into a chain takes an entry that heads no group, because ingress hands out free entries only and an entry is freed after its response. A push and a join do not happen in the same cycle. Every push goes to one of the two tracked slots and uses an entry number below 5.
 
-The directory state, tags, slot states, recall blocks, bubble and refill-read requests, held fill lanes, retires, join fields, in-flight flags, bank ready and data signals, write-back acknowledges and all ready inputs are free in every cycle.
+The directory state, tags, slot-valid flags, recall blocks, bubble and refill-read requests, held fill lanes, retires, join fields, in-flight flags, bank ready and data signals, write-back acknowledges and all ready inputs are free in every cycle.
 
 Induction helpers
 -----------------

@@ -139,7 +139,7 @@ The two units are those whose misses in layout were paths from an input to an ou
 Whole block
 ===========
 
-The flat run (``make synth``) is the measure for the whole of ``zam_top``. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
+The flat run (``make synth``) is the measure for the whole of ``zam_top``. The run below is of the RTL before the tracker kept its own copies of the line-valid state and the recall block (Architecture, section Issue), and it has not been repeated on the shipped RTL. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
 
 ======================================  ========
 Figure                                  Value
@@ -164,7 +164,7 @@ abc maps the long paths (35 to 45 levels) from the directory and the victim stag
 Per unit
 --------
 
-``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. Its run of the shipped RTL took 15 minutes and meets the clock with 279.8 ps worst setup slack at WC and no failing endpoint (413,633 cells, 50,133 flops, 60,204.5 um2). No optimization crosses a unit boundary, so its figures are below those of the flat run. A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends.
+``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. Its run, of the same RTL as the flat run, took 15 minutes and meets the clock with 279.8 ps worst setup slack at WC and no failing endpoint (413,633 cells, 50,133 flops, 60,204.5 um2). No optimization crosses a unit boundary, so its figures are below those of the flat run. A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends.
 
 =============================  =======  ======  ==========  ================
 Unit                           Cells    Flops   Area (um2)  Worst slack (ps)
@@ -192,9 +192,9 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
-``zam_tracker``                         38,436  95.8         95.8         202.0        660.9        774.8
+``zam_tracker``                         39,573  324.3        324.3        613.2        565.4        728.3
 ``zam_lb_directory``                    32,162  125.0        125.0        754.7        840.5        1,466.2
-``zam_recall_engine``                   30,943  123.7        123.7        663.1        613.4        1,127.0
+``zam_recall_engine``                   31,493  216.4        216.4        823.0        648.5        1,297.1
 ``zam_fill_table``                      25,190  275.9        275.9        755.0        684.1        1,327.7
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
 ``zam_combiner``                        24,620  178.1        178.1        601.1        751.0        1,099.2
@@ -210,10 +210,8 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fp_alu`` 196.1 ps and ``zam_lb_bank_sched`` 330.3 ps. Five units without a layout have less than 200 ps:
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fp_alu`` 196.1 ps and ``zam_lb_bank_sched`` 330.3 ps. Three units have less than 200 ps:
 
-- ``zam_tracker`` (95.8 ps, ``dir.state`` to ``merge.read_group``, 16 levels). The issue pick is one ranked select tree (owed above the pointer, owed, above the pointer, any) whose selects also decode the grant, and the chain takes the head group from the tree and reads its group tables through a decode of the two halves of the group number. The merge decision no longer waits for the tree, because ``close_append`` comes from the request vector.
-- ``zam_recall_engine`` (123.7 ps, ``dir.state`` to ``residency.drain_slot``, 15 levels). The state of each recall slot decides whether it is quiet, and the first ready entry is picked.
 - ``zam_lb_directory`` (125.0 ps, the tag bits of ``lookup_line_addr_i`` to ``lookup_slot_o``, 14 levels). The lookup compares the tag with the tag and state of all 128 slots and then selects the eight match bits of the set, so the set bits drive one select per way.
 - ``zam_fill_wb_stage`` (152.7 ps, ``force_slot_i`` to ``read_line_addr_o``, 14 levels). The forced slot is compared with every buffer, forced requests replace the others in the age matrix, and the one-hot grant selects the line address.
 - ``zam_combiner`` (178.1 ps, the compare value of ``merge.append_req`` to ``merge.merge``, 14 levels). An open group keeps its compare value masked with its own size, and a merge needs equal sizes, so ``u_merge`` masks the append's compare value with the size decoded from each group's ``open_size_q`` and keeps the size decode off the port path.
@@ -351,46 +349,47 @@ The misses of the tracker and the combiner are paths from an input to an output,
 Whole block, placed
 -------------------
 
-``syn/place.sh <work folder>`` takes the flat netlist of ``zam_top`` through the flow's floorplan and placement at 40 % core utilization, like most units, so that its wire lengths compare with theirs. Timing-driven and routability-driven global placement are off, because each runs the resizer or the global router again inside the placer loop, which on the whole block costs hours and several GB more, so placement follows wire length only. The script then times the placed block at WC with parasitics estimated from placement (``syn/place_report.tcl``) and reports the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with the units of their registers, and the run time and peak memory of every step. It fails when the flow fails, when a figure is missing or when setup slack at WC is negative. No clock tree is built, so hold is not checked. The flow synthesizes again only when the RTL, the libraries or the SDC are newer than its netlist.
+``syn/place.sh <work folder>`` takes the flat netlist of ``zam_top`` through the flow's floorplan and placement at 40 % core utilization, like most units, so that its wire lengths compare with theirs. Timing-driven and routability-driven global placement are off, because each runs the resizer or the global router again inside the placer loop, which on the whole block costs hours and several GB more, so placement follows wire length only. abc buffers every net of high fanout as a chain of BUFx2 with ten loads each, and timing-driven placement would remove those buffers first. Without it the script removes them at the floorplan (``REMOVE_ABC_BUFFERS=1``), and the resizer buffers the nets again after global placement. The script then times the placed block at WC with parasitics estimated from placement (``syn/place_report.tcl``) and reports the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with the units of their registers, and the run time and peak memory of every step. It fails when the flow fails, when a figure is missing or when setup slack at WC is negative. No clock tree is built, so hold is not checked. The flow synthesizes again only when the RTL, the libraries or the SDC are newer than its netlist.
 
-The one run so far (``make place``, NUM_CORES=6) is of the RTL before the tracker's third append cycle, with the netlist of a flat run whose figures equal those under Whole block. It fails. No timing repair runs in these steps, only the resizer's repair of slew, capacitance and fanout, so the figures show the paths that the wires break before any sizing for timing.
+The run below (``make place``, NUM_CORES=4) is of the RTL with the tracker's third append cycle and before the changes listed at the end of this section, with the netlist of the flat run under Whole block. It fails.
 
 ======================================  ==========
 Figure                                  Value
 ======================================  ==========
-Cells after placement                   416,394
-Worst setup slack, WC (ps)              -1,066.7
-Total negative slack, WC (ps)           -2,316,793.2
-Failing endpoints                       8,538
-from a register other than the reset    5,346
-from an input port                      3,426
-from the reset register                 482
+Cells after placement                   385,477
+Worst setup slack, WC (ps)              -1,126.7
+Total negative slack, WC (ps)           -6,944,365.4
+Failing endpoints                       21,946
+from the reset register                 10,811
+from an input port                      6,989
+from another register                   4,146
 ======================================  ==========
 
 The failing endpoints group by the units at the two ends of their worst path as below, from a grouping of all failing paths on the placed database. The units between the ends are not named, because abc and the resizer name their cells without the hierarchy.
 
-===================================================  ========  =========
-Start unit to end unit                               Worst     Endpoints
-===================================================  ========  =========
-reset register to every unit and outputs             -1,066.7  482
-inputs to ``u_fill_engine.u_mshr``                   -939.1    2,039
-``u_line_buffer.u_directory`` to ``u_tracker``       -604.6    1,295
-inputs to ``u_line_buffer.u_directory``              -508.4    254
-inputs to ``u_fill_engine.u_table``                  -494.9    256
-inputs to ``u_fill_engine.u_poison``                 -453.5    837
-inputs to ``u_tracker``                              -423.3    132
-``u_tracker`` to ``u_fill_engine.u_victim``          -535.4    47
-``u_fill_engine.u_victim`` to ``u_tracker.u_chain``  -265.4    1,381
-``u_recall_engine`` to ``u_tracker.u_chain``         -253.6    524
-``u_fill_engine.u_victim`` to the directory          -228.3    893
-``u_fill_engine.u_victim`` to ``u_combiner``         -151.4    122
-===================================================  ========  =========
+=======================================================  ========  =========
+Start unit to end unit                                   Worst     Endpoints
+=======================================================  ========  =========
+``u_recall_engine`` to ``u_ingress``                     -1,126.7  10
+``u_recall_engine`` to ``u_tracker``                     -1,103.3  916
+reset register to ``u_line_buffer.u_directory``          -1,065.8  5,656
+inputs to ``u_fill_engine.u_table``                      -836.6    257
+``u_line_buffer.u_directory`` to ``u_tracker``           -739.9    1,267
+reset register to ``u_fill_engine.u_table``              -664.9    1,845
+inputs to ``u_fill_engine.u_mshr``                       -634.0    1,904
+``u_barrier`` to ``u_barrier``                           -539.7    1,063
+inputs to ``u_fill_engine.u_stage``                      -445.1    3,683
+reset register to the other units and the outputs        -711.0    3,310
+=======================================================  ========  =========
 
-- The reset register drives every synchronous reset of the block. abc buffered that net as a chain of ten buffers of fanout ten, and after placement each buffer drives a wire across the die.
-- The input ports carry 30 % of the cycle and sit at the die edge, so the inputs of the line ports into the MSHR file, the directory, the table and the poisoned-fill queues fail on wire alone.
-- The paths from the directory state through the tracker's issue pick into the chain head and the issue flops, and those from the victim stage through the link and the merge decision into the chain and the combiner, cross three units. The third append cycle (Architecture, section Append) ends the victim stage at tracker flops, and the hierarchical run of the shipped RTL has no path from the victim stage into the chain or the combiner any more (Per unit). The directory-to-tracker paths are unchanged.
+- No timing repair runs in these steps. The resizer's repair after global placement fixes slew, capacitance and wire length only, and on a net of high fanout it places slew buffers one after another along the wire (fifteen BUFx6f in a row on the worst path) instead of a tree. Paths inside one unit fail for the same reason. ``u_barrier`` to ``u_barrier`` fails by 539.7 ps here, while ``zam_barrier`` passes its own layout, which includes the flow's timing repair, with 51.9 ps of setup slack. The figures therefore measure the buffering of this step more than the logic.
+- The reset register drives the synchronous reset of every unit, about 49,660 flops, and half of the failing endpoints start there.
+- The input ports carry 30 % of the cycle and sit at the die edge, so the line-port inputs into the table, the MSHR file and the staging buffers fail on wire and buffering alone.
+- The worst register paths cross units within the cycle. A state bit of the recall engine reaches the append stages of the tracker and the ingress queues through the release correction of the lookup, and the directory state reaches the chain head and the ready flops through the issue pick.
 
-The steps took 29 minutes of synthesis and 87 minutes of floorplan and placement on a shared machine: floorplan 12.8 minutes (mostly the setup repair), macro placement 21.7, global placement 23.6 with its first pass, the resizer 13.2 and detailed placement 15.0. The peak was 3.9 GB, in detailed placement.
+An earlier run of this target, on the RTL before the third append cycle and with abc's buffer chains kept, gave -1,066.7 ps and 8,538 failing endpoints.
+
+The floorplan and placement took 62 minutes on a shared machine: floorplan 8.5 minutes (mostly the removal of buffers), macro placement 7.4, global placement 14.7 with its first pass, the resizer 15.1 and detailed placement 15.3. The peak was 3.8 GB, in detailed placement.
 
 Gate-level checks
 =================
