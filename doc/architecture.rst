@@ -132,8 +132,8 @@ The arbiter request of a slot is an AND of tracker flops only, so no input port 
 
 The directory and the recall engine are laid out as separate units, so a request built from their flops would start at a tracker input with the port delay already spent. We keep the two conditions in the tracker instead, loaded from values of the next cycle:
 
-- The valid copy of a slot follows the events that the directory applies. A release, a drain, a filling report or an allocation of the slot clears it and a ready report sets it, with the directory's priority (release, drain, ready, filling, allocation). It therefore equals ``dir.state == ZAM_SLOT_VALID`` in every cycle, which the tracker checker asserts.
-- The recall engine drives the block of the next cycle (``recall_block_next_o``) and the tracker registers it. The engine builds it from its entry flops and the lookup result, not through its next-state logic. An entry in BLOCK or READ blocks its slot, an entry in WRITE blocks it up to the cycle of its handoff, and a lookup that misses the pending-write-back table and finds the line held blocks the held slot. The recall engine checker asserts that the registered vector equals the slots of its entries in BLOCK, READ and WRITE.
+- The valid copy of a slot follows the events that the directory applies. A release, a drain, a filling report or an allocation of the slot clears it and a ready report sets it, with the directory's priority (release, drain, ready, filling, allocation). Both the copy and the directory state reset to not valid, so from the first reset on the copy equals ``dir.state == ZAM_SLOT_VALID`` in every cycle, which the tracker checker asserts.
+- The recall engine drives the block of the next cycle (``recall_block_next_o``) and the tracker registers it. The engine builds it from its entry flops and the lookup result, not through its next-state logic. An entry in BLOCK or READ blocks its slot, an entry in WRITE blocks it up to the cycle of its handoff, and a lookup that misses the pending-write-back table and finds the line held blocks the held slot. A checker bound to ``zam_top`` asserts that the tracker's register equals the slots of the recall entries in BLOCK, READ and WRITE in every cycle.
 
 Neither copy adds a cycle. The tracker sees a slot valid, blocked or unblocked in the same cycle as the directory or the recall engine state shows it.
 

@@ -18,5 +18,6 @@ rtl/chk/zam_csr_chk.sv
 rtl/chk/zam_top_chk.sv
 rtl/chk/zam_barrier_release_chk.sv
 rtl/chk/zam_recall_answer_chk.sv
+rtl/chk/zam_recall_block_chk.sv
 rtl/chk/zam_watch_wake_chk.sv
 rtl/chk/zam_tracker_order_chk.sv

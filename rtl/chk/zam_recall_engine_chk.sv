@@ -279,7 +279,7 @@ module zam_recall_engine_chk
   end
 
   // ISSUE BLOCK OF THE TRACKER
-  // A copy of the tracker's register of the next-cycle block. It must equal
+  // A register of the next-cycle block, as the tracker keeps one. It must equal
   // the slots of the entries in BLOCK, READ or WRITE in every cycle.
   logic [ZAM_SLOTS-1:0] recall_block_q;
   logic [ZAM_SLOTS-1:0] entry_block;
