@@ -139,7 +139,7 @@ Each fault below was shown with a concrete case against the architecture before 
      - The text and the RTL comment name both cases, another slot winning and an issue gated after the pick. Results stay correct, because the op only opens a new group.
      - Combiner checker (``close_append`` covers every issue that closes the tail group). Tracker unit test (hot word at 1.000 ops per cycle with merging on). Top-level test ``hot_counter`` (0.95 responses per cycle).
    * - 26
-     - The tracker registers the recall engine's next-cycle block, and the recall checkers compare only a register of their own with the recall entries. In a copy where the tracker registers the vector twice, the recall lookup in test ``recall_mid_combine`` (seed 185) finds slot 24 held in cycle 1052, slot 24 still issues in 1053 together with its drain, and the first assertion to fire is the line buffer's readout check one cycle later. No block assertion fires, and two of the twelve recall tests pass.
+     - The tracker registers the recall engine's next-cycle block, and the recall checkers compare only a register of their own with the recall entries. In a copy where the tracker registers the vector twice, the recall lookup in test ``recall_mid_combine`` (seed 185) finds slot 24 held in cycle 1052, slot 24 still issues in 1053 together with its drain, and the first assertion to fire is the line buffer's readout check one cycle later. No block assertion fires, and nine of twelve tests with recalls pass.
      - missing check
      - A checker bound to ``zam_top`` compares the tracker's own register with the slots of the recall entries in BLOCK, READ and WRITE in every cycle.
      - Checker ``zam_recall_block_chk`` (``a_tracker_block_of_entries``), which fails on that copy in ``recall_mid_combine``. Top-level tests with recalls, and the tracker unit test, which keeps its own register of the vector.
