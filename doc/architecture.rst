@@ -57,13 +57,26 @@ RAMs
 
 Every RAM sits behind the 1R1W wrapper ``zam_rf_1r1w``, which tiles the ASAP7 ``fakeregfile_128x64`` and ``fakeregfile_64x64`` macros in 64-bit columns. The macros have a registered read and a per-bit write mask. A read and a write of the same row in one cycle return the old data, so every user bypasses. Simulation uses behavioural models of the two macros in ``dv/models``. Arrays of at most 4,096 bits that need several reads or a match per cycle stay in flops.
 
+Clock and reset
+---------------
+
+``rst_ni`` is synchronous to ``clk_i``, so a plain flop registers it and no synchronizer is needed. The units run on registered copies of it, one for each layout unit of ``syn/pnr_units.txt``, and the port gating has one more, 22 flops in all. A single copy for the whole block reached about 49,660 flops, and in the placed run (Synthesis, section Whole block, placed) its net was buffered into chains across the die that failed setup. With a copy per unit the placer can put each flop next to its loads.
+
+- Each top-level unit takes one copy.
+- The line buffer and the fill engine are not layout units. They take a vector of copies on ``rst_ni``, one for each sub-unit with a reset and one for their own logic, indexed by the ``ZAM_LB_RESET_*`` and ``ZAM_FILL_RESET_*`` names in ``zam_pkg``. The bank array has no reset and takes none, and the integer and FP ALUs sit inside the RMW pipeline and share its copy.
+- The port gating (``ports_open`` and the APB replay flop) takes a copy of its own.
+
+Every copy loads ``rst_ni`` directly, so all of them rise in the same cycle, one cycle after ``rst_ni``. The bound checkers of the two containers see the AND of their copies.
+
+Yosys merges identical flops (``opt_merge``), which would fold the copies back into one. ``zam_reset_reg`` therefore puts ``(* keep *)`` on the ``always_ff`` of each copy. The attribute has no effect on the variable. We read the block with the slang frontend and ran ``hierarchy``, ``proc``, ``flatten`` and ``opt -full``, which left all 22 reset flops. On a small test design the same script merges the copies into one when the attribute is removed.
+
 Main path
 =========
 
 Accept
 ------
 
-Ingress takes one request per cycle while it holds a free entry. The entry comes from a free bitmap with a registered find-first, so ``req_ready_o`` never depends on downstream logic. Its flop is reset high. Like every port handshake it is gated with ``rst_ni`` and with the registered copy of it that the units run on, so it rises in the second cycle after ``rst_ni`` rises. A short queue between ingress and the tracker absorbs the cycles in which the append stage holds. Illegal requests go straight to the response unit with their status and never enter a chain.
+Ingress takes one request per cycle while it holds a free entry. The entry comes from a free bitmap with a registered find-first, so ``req_ready_o`` never depends on downstream logic. Its flop is reset high. Like every port handshake it is gated with ``rst_ni`` and with the reset copy of the port gating, so it rises in the second cycle after ``rst_ni`` rises. A short queue between ingress and the tracker absorbs the cycles in which the append stage holds. Illegal requests go straight to the response unit with their status and never enter a chain.
 
 Append
 ------

@@ -5,8 +5,8 @@ module zam_fill_engine
     parameter int unsigned FILL_BUFFERS = 16,  // fill staging, in beats
     parameter int unsigned WB_BUFFERS   = 8    // write-back staging for victims, in lines
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic             clk_i,
+    input zam_fill_resets_t rst_ni,
 
     // LINE BUFFER SIDE
           zam_victim_if.fill                      victim,
@@ -173,18 +173,18 @@ module zam_fill_engine
   logic           [  ZAM_WB_LANES-1:0]                                   lwr_poison;
 
   // HANDSHAKES OWNED HERE
-  assign lwa_ready_o = rst_ni;
+  assign lwa_ready_o = rst_ni[ZAM_FILL_RESET_OWN];
   assign ack = lwa_valid_i & lwa_ready_o;
-  assign refill_req_ready_o = rst_ni;
+  assign refill_req_ready_o = rst_ni[ZAM_FILL_RESET_OWN];
   assign refill_accept = refill_req_valid_i & refill_req_ready_o;
-  assign recall_wb_ready_o = rst_ni & recall_room & recall_free;
+  assign recall_wb_ready_o = rst_ni[ZAM_FILL_RESET_OWN] & recall_room & recall_free;
   assign recall_accept = recall_wb_valid_i & recall_wb_ready_o;
   assign victim_alloc = commit & victim.victim_valid;
 
   // VICTIM CHOICE
   zam_fill_victim u_victim (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_ni[ZAM_FILL_RESET_VICTIM]),
       .look_hold_valid_i (victim.look_hold_valid),
       .look_hold_set_i   (victim.look_hold_set),
       .look_next_valid_i (victim.look_next_valid),
@@ -218,7 +218,7 @@ module zam_fill_engine
   // PENDING-WRITE-BACK TABLE
   zam_fill_table u_table (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_ni[ZAM_FILL_RESET_TABLE]),
       .victim_valid_i    (victim_alloc),
       .victim_line_addr_i(victim.victim_line_addr),
       .victim_slot_i     (victim.slot),
@@ -267,7 +267,7 @@ module zam_fill_engine
 
   zam_fill_mshr u_mshr (
       .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
+      .rst_ni                  (rst_ni[ZAM_FILL_RESET_MSHR]),
       .commit_valid_i          (commit),
       .commit_slot_i           (victim.slot),
       .commit_blocked_i        (commit_blocked),
@@ -308,7 +308,7 @@ module zam_fill_engine
       .BUFFERS(FILL_BUFFERS)
   ) u_stage (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_ni[ZAM_FILL_RESET_STAGE]),
       .beat_valid_i        (beat_valid),
       .beat_slot_i         (beat_slot),
       .beat_index_i        (lrd_beat),
@@ -335,7 +335,7 @@ module zam_fill_engine
       .BUFFERS(WB_BUFFERS)
   ) u_wb_stage (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_ni[ZAM_FILL_RESET_WB_STAGE]),
       .readout_valid_i     (readout_valid),
       .readout_ready_o     (readout_ready),
       .readout_tag_i       (readout_tag),
@@ -374,7 +374,7 @@ module zam_fill_engine
       .ENTRIES(WB_ENTRIES)
   ) u_lanes (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (rst_ni[ZAM_FILL_RESET_LANES]),
       .send_i           (send),
       .entry_tag_i      (entry_tag),
       .entry_data_i     (entry_data),
@@ -410,7 +410,7 @@ module zam_fill_engine
   // POISONED FILLS
   zam_fill_poison u_poison (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (rst_ni[ZAM_FILL_RESET_POISON]),
       .held_valid_i    (residency.held_valid),
       .held_line_addr_i(held_line_addr),
       .held_poison_i   (residency.held_poison),

@@ -3,7 +3,7 @@ module zam_line_buffer
   import zam_pkg::*;
 (
     input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  zam_lb_resets_t                          rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     // Merge and barrier controls belong to other units.
     input  zam_ctrl_t                               ctrl_i,
@@ -33,7 +33,7 @@ module zam_line_buffer
 
   zam_lb_directory u_directory (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (rst_ni[ZAM_LB_RESET_DIRECTORY]),
       .lookup_line_addr_i  (dir.lookup_line_addr),
       .lookup_hit_o        (dir.lookup_hit),
       .lookup_slot_o       (dir.lookup_slot),
@@ -92,7 +92,7 @@ module zam_line_buffer
 
   zam_lb_rmw u_rmw (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (rst_ni[ZAM_LB_RESET_RMW]),
       .pass_valid_i      (pass.valid),
       .pass_i            (pass.pass),
       .bank_data_i       (rd_data),
@@ -134,7 +134,7 @@ module zam_line_buffer
 
   zam_lb_wake u_wake (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_ni[ZAM_LB_RESET_WAKE]),
       .arm_valid_i  (watch.arm_valid & watch.armed),
       .arm_slot_i   (watch.arm.slot),
       .store_valid_i(store_valid),
@@ -165,7 +165,7 @@ module zam_line_buffer
 
   zam_lb_bank_sched u_bank_sched (
       .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
+      .rst_ni                 (rst_ni[ZAM_LB_RESET_BANK_SCHED]),
       .pass_rd_valid_i        (pass.valid),
       .pass_rd_slot_i         (pass.pass.slot),
       .pass_rd_word_i         (pass.pass.word),
@@ -240,7 +240,7 @@ module zam_line_buffer
   assign report_double = pass_double | readout_double;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni[ZAM_LB_RESET_OWN]) begin
       err_valid_o <= '0;
     end else begin
       err_valid_o <= report;

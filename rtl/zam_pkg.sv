@@ -73,6 +73,28 @@ package zam_pkg;
   localparam int unsigned ZAM_FP_LAT = 3;
   localparam int unsigned ZAM_FP_ISSUE_GAP = 3;  // cycles between an FP pass and the next on its line
 
+  // RESET COPIES OF THE LINE BUFFER
+  // The bank array has no reset and takes no copy.
+  localparam int unsigned ZAM_LB_RESET_OWN = 0;
+  localparam int unsigned ZAM_LB_RESET_DIRECTORY = 1;
+  localparam int unsigned ZAM_LB_RESET_RMW = 2;
+  localparam int unsigned ZAM_LB_RESET_WAKE = 3;
+  localparam int unsigned ZAM_LB_RESET_BANK_SCHED = 4;
+  localparam int unsigned ZAM_LB_RESETS = 5;
+  typedef logic [ZAM_LB_RESETS-1:0] zam_lb_resets_t;
+
+  // RESET COPIES OF THE FILL ENGINE
+  localparam int unsigned ZAM_FILL_RESET_OWN = 0;
+  localparam int unsigned ZAM_FILL_RESET_VICTIM = 1;
+  localparam int unsigned ZAM_FILL_RESET_TABLE = 2;
+  localparam int unsigned ZAM_FILL_RESET_MSHR = 3;
+  localparam int unsigned ZAM_FILL_RESET_STAGE = 4;
+  localparam int unsigned ZAM_FILL_RESET_WB_STAGE = 5;
+  localparam int unsigned ZAM_FILL_RESET_LANES = 6;
+  localparam int unsigned ZAM_FILL_RESET_POISON = 7;
+  localparam int unsigned ZAM_FILL_RESETS = 8;
+  typedef logic [ZAM_FILL_RESETS-1:0] zam_fill_resets_t;
+
   // REQUEST OPCODE
   typedef enum logic [3:0] {
     ZAM_OP_STORE   = 4'd0,  // AtomicStore

@@ -101,19 +101,51 @@ module zam_top
 );
 
   // RESET
-  // The units run on a registered copy of rst_ni and leave reset one cycle
-  // after the port. Every port handshake is gated with both, so no port
-  // moves while the logic behind it is still in reset.
-  logic unit_rst_n;
-  logic ports_open;
+  // Each layout unit and the port gating take a registered copy of rst_ni of
+  // their own, which keeps every reset net inside one unit. All copies rise
+  // one cycle after rst_ni. The ports are gated with rst_ni and the port copy,
+  // so no port moves while the logic behind it is still in reset.
+  localparam int unsigned RESET_PORTS = 0;
+  localparam int unsigned RESET_INGRESS = 1;
+  localparam int unsigned RESET_TRACKER = 2;
+  localparam int unsigned RESET_COMBINER = 3;
+  localparam int unsigned RESET_RECALL = 4;
+  localparam int unsigned RESET_BARRIER = 5;
+  localparam int unsigned RESET_WATCH = 6;
+  localparam int unsigned RESET_RESPONSE = 7;
+  localparam int unsigned RESET_CSR = 8;
+  localparam int unsigned TOP_RESETS = 9;
 
-  zam_reset_reg u_reset_reg (
+  logic             [TOP_RESETS-1:0] unit_rst_n;
+  zam_lb_resets_t                    line_buffer_rst_n;
+  zam_fill_resets_t                  fill_rst_n;
+  logic                              ports_open;
+
+  zam_reset_reg #(
+      .COPIES(TOP_RESETS)
+  ) u_reset_reg (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(unit_rst_n)
   );
 
-  assign ports_open = rst_ni & unit_rst_n;
+  zam_reset_reg #(
+      .COPIES(ZAM_LB_RESETS)
+  ) u_line_buffer_reset_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(line_buffer_rst_n)
+  );
+
+  zam_reset_reg #(
+      .COPIES(ZAM_FILL_RESETS)
+  ) u_fill_reset_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(fill_rst_n)
+  );
+
+  assign ports_open = rst_ni & unit_rst_n[RESET_PORTS];
 
   // PORT GATING
   logic req_valid;
@@ -175,7 +207,7 @@ module zam_top
     if (!rst_ni) begin
       apb_setup_replay_q <= 1'b0;
     end else begin
-      apb_setup_replay_q <= !unit_rst_n && psel_i && !penable_i;
+      apb_setup_replay_q <= !unit_rst_n[RESET_PORTS] && psel_i && !penable_i;
     end
   end
 
@@ -260,7 +292,7 @@ module zam_top
 
   zam_recall_engine u_recall_engine (
       .clk_i                (clk_i),
-      .rst_ni               (unit_rst_n),
+      .rst_ni               (unit_rst_n[RESET_RECALL]),
       .rcq_valid_i          (rcq_valid),
       .rcq_ready_o          (rcq_ready),
       .rcq_addr_i           (rcq_addr_i),
@@ -303,7 +335,7 @@ module zam_top
 
   zam_watch_table u_watch_table (
       .clk_i          (clk_i),
-      .rst_ni         (unit_rst_n),
+      .rst_ni         (unit_rst_n[RESET_WATCH]),
       .watch          (watch_bus),
       .free           (free_bus),
       .wake           (wake_bus),
@@ -316,7 +348,7 @@ module zam_top
   // BARRIER ENGINE
   zam_barrier u_barrier (
       .clk_i         (clk_i),
-      .rst_ni        (unit_rst_n),
+      .rst_ni        (unit_rst_n[RESET_BARRIER]),
       .ctrl_i        (ctrl),
       .arrive        (bar_bus),
       .response      (barrier_rsp_bus),
@@ -330,7 +362,7 @@ module zam_top
   // INGRESS
   zam_ingress u_ingress (
       .clk_i         (clk_i),
-      .rst_ni        (unit_rst_n),
+      .rst_ni        (unit_rst_n[RESET_INGRESS]),
       .req_valid_i   (req_valid),
       .req_ready_o   (req_ready),
       .req_txn_id_i  (req_txn_id_i),
@@ -354,7 +386,7 @@ module zam_top
   // TRACKER
   zam_tracker u_tracker (
       .clk_i                 (clk_i),
-      .rst_ni                (unit_rst_n),
+      .rst_ni                (unit_rst_n[RESET_TRACKER]),
       .chain                 (chain_bus),
       .dir                   (dir_bus),
       .victim                (victim_bus),
@@ -378,7 +410,7 @@ module zam_top
   // COMBINER
   zam_combiner u_combiner (
       .clk_i (clk_i),
-      .rst_ni(unit_rst_n),
+      .rst_ni(unit_rst_n[RESET_COMBINER]),
       .ctrl_i(ctrl),
       .merge (merge_bus),
       .split (split_bus),
@@ -388,7 +420,7 @@ module zam_top
   // LINE BUFFER
   zam_line_buffer u_line_buffer (
       .clk_i        (clk_i),
-      .rst_ni       (unit_rst_n),
+      .rst_ni       (line_buffer_rst_n),
       .ctrl_i       (ctrl),
       .inject_done_o(inject_done),
       .pass         (pass_bus),
@@ -406,7 +438,7 @@ module zam_top
   // FILL AND WRITE-BACK ENGINE
   zam_fill_engine u_fill_engine (
       .clk_i                 (clk_i),
-      .rst_ni                (unit_rst_n),
+      .rst_ni                (fill_rst_n),
       .victim                (victim_bus),
       .dir                   (dir_bus),
       .slot_watched_i        (watch_bus.slot_watched),
@@ -471,7 +503,7 @@ module zam_top
   // RESPONSE AND EVENTS
   zam_response u_response (
       .clk_i           (clk_i),
-      .rst_ni          (unit_rst_n),
+      .rst_ni          (unit_rst_n[RESET_RESPONSE]),
       .entry_meta      (meta_bus),
       .pass_result     (result_bus),
       .split           (split_bus),
@@ -521,7 +553,7 @@ module zam_top
       .ERR_SOURCES (ERR_SOURCES)
   ) u_csr (
       .clk_i         (clk_i),
-      .rst_ni        (unit_rst_n),
+      .rst_ni        (unit_rst_n[RESET_CSR]),
       .psel_i        (psel),
       .penable_i     (penable),
       .pwrite_i      (pwrite_i),

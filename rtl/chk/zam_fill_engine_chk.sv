@@ -1299,7 +1299,7 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .FILL_BUFFERS(FILL_BUFFERS)
 ) u_zam_fill_engine_chk (
     .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
+    .rst_ni               (&rst_ni),
     .look_hold_valid      (victim.look_hold_valid),
     .look_hold_set        (victim.look_hold_set),
     .look_next_valid      (victim.look_next_valid),

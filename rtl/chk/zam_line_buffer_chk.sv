@@ -418,7 +418,7 @@ endmodule
 
 bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .clk_i                  (clk_i),
-    .rst_ni                 (rst_ni),
+    .rst_ni                 (&rst_ni),
     .pass_valid_i           (pass.valid),
     .pass_i                 (pass.pass),
     .bubble_i               (pass.bubble),

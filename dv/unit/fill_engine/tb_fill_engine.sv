@@ -150,7 +150,7 @@ module tb_fill_engine #(
       .WB_BUFFERS  (WB_BUFFERS)
   ) u_dut (
       .clk_i                 (clk),
-      .rst_ni                (rst_n),
+      .rst_ni                ({ZAM_FILL_RESETS{rst_n}}),
       .victim                (victim_if),
       .dir                   (dir_if),
       .slot_watched_i        (slot_watched),

@@ -37,7 +37,7 @@ module tb_line_buffer;
 
   zam_line_buffer u_dut (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .rst_ni       ({ZAM_LB_RESETS{rst_n}}),
       .ctrl_i       (ctrl),
       .inject_done_o(inject_done),
       .pass         (pass_if.line_buffer),
