@@ -133,6 +133,7 @@ The table of record is ``dv/mutants/mutants.tsv``. Each row is a one-line fault:
 
 - The integer ALU had one control row (M05) and got one datapath row (M37). Both lines were later rewritten, and a draw of two gave it M38 (control) and M39 (datapath).
 - The tracker unit covers the combiner files as well. Four of its rows (M12, M14, M15 and M16) are on the combiner.
+- M40 and M41 were placed by hand, not drawn, on the tracker's own copies of the line-valid state and the recall block. M40 keeps the valid copy set through a drain, and M41 holds the registered block at zero.
 
 RTL changes move lines. The runner looks for the old text within 40 lines of the recorded line and runs the row there, noting the new line in its report. When the text is not found, or the changed module no longer elaborates, the row is reported as ``line gone`` or ``no build`` and the run fails. Such a row leaves the table, and its id and reason go into ``dv/mutants/removed.tsv``.
 
@@ -141,9 +142,9 @@ A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most
 Results
 -------
 
-In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 32 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
+In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 32 rows of that tree were killed by the test that their row names, none waived. M40 and M41 were added later and were killed in a run of the tracker rows alone (``dv/mutants/run.sh`` with unit ``tracker``), M40 by the tracker unit test and M41 by ``a_tracker_block_of_entries`` in ``recall_mid_combine``. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
 
-Rows leave the table only when their line is gone. M05, M07, M09, M13, M23 and M37 left it when the pipelining and error-reporting changes rewrote their lines, with the reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog`` and M30 ``perf_counters``.
+Rows leave the table only when their line is gone. M05, M07, M09, M13, M23 and M37 left it when the pipelining and error-reporting changes rewrote their lines, with the reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters`` and M41 ``recall_mid_combine``.
 
 CI run time
 ===========
