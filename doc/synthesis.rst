@@ -125,7 +125,7 @@ Each budget file times the pairs from virtual clocks, one per class of inputs, w
 
 The file names the commit of the netlist in its first line and lists the arrival, required time, slack, unit count, delay, share and window of every pair above the output delay that it sets. ``syn/pnr.sh`` passes the file of a marked unit in ``ZAM_BUDGET_SDC``, which ``syn/constraints.sdc`` sources, and fails the unit if the file is missing. The flow does not see a change of the budget file, so a unit folder laid out before ``make budgets`` must be removed first.
 
-``make budgets`` first runs its own check on a netlist of ten cells, with a budgeted pair beside a register on the same ports and two pairs without a budget. The check passes only if the budget moves the setup slack of that pair alone, to the hand-worked window (1,000 ps for 800 ps of delay and 400 ps of slack over two units), with an ideal and a propagated clock and after ``write_sdc``. The generator also times six pairs of every unit again by path search and stops if a slack differs from its own by more than 0.05 ps. The files of the shipped RTL (commit ``fb218f6``) came from one run of under two minutes in 1.5 GB:
+``make budgets`` first runs its own check on a netlist of ten cells, with a budgeted pair beside a register on the same ports and two pairs without a budget. The check passes only if the budget moves the setup slack of that pair alone, to the hand-worked window (1,000 ps for 800 ps of delay and 400 ps of slack over two units), with an ideal and a propagated clock and after ``write_sdc``. The generator also times six pairs of every unit again by path search and stops if a slack differs from its own by more than 0.05 ps. The files in the tree come from the netlist of commit ``fb218f6``, before the tracker kept its own flops and before the reset copies, in one run of under two minutes in 1.5 GB:
 
 ==========  =====  ======  =======  =======  ================  ==================
 Unit        Pairs  Inputs  Classes  Outputs  Window (ps)       Pairs below 838.8
@@ -210,7 +210,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fp_alu`` 196.1 ps and ``zam_lb_bank_sched`` 330.3 ps. Three units have less than 200 ps:
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fp_alu`` 196.1 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` went from 152.7 ps to -1.0 ps (Units without a pass). Three units have less than 200 ps:
 
 - ``zam_lb_directory`` (125.0 ps, the tag bits of ``lookup_line_addr_i`` to ``lookup_slot_o``, 14 levels). The lookup compares the tag with the tag and state of all 128 slots and then selects the eight match bits of the set, so the set bits drive one select per way.
 - ``zam_fill_wb_stage`` (152.7 ps, ``force_slot_i`` to ``read_line_addr_o``, 14 levels). The forced slot is compared with every buffer, forced requests replace the others in the age matrix, and the one-hot grant selects the line address.
@@ -293,6 +293,7 @@ Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL. All runs use
 Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =======================  ======  ========  ==========  ========  =======  ========  =======
 ``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
+``lb_rmw``               70,122  0         0           144.4     50.3     541.6     17.1
 ``zam_response``         45,913  0         0           463.3     72.2     663.9     19.5
 ``fill_stage_wide``      36,999  0         0           332.9     87.4     603.8     38.6
 ``zam_lb_bank_sched``    35,369  0         0           133.6     78.0     504.6     34.7
@@ -313,45 +314,38 @@ With the port reference the clock tree step of ``lb_bank_array`` found no hold v
 Units without a pass
 --------------------
 
-Eleven units have no passing layout with either SDC, so ``make pnr`` on the whole list fails. The runs below were made with the previous port constraints and a hold buffer limit above the flow's default. A detailed route of these units peaks at 6 to 8.5 GB, so no more than two fit beside other work in 23 GB, and a run stopped for memory or time has no sign-off figure.
+Ten units have no passing layout, so ``make pnr`` on the whole list fails. The table gives the runs with the current SDC. A run that was stopped counts as not run.
 
 .. list-table::
    :header-rows: 1
    :widths: 18 50 32
 
    * - Unit
-     - Best figure
-     - Why it stopped or failed
-   * - ``zam_tracker``
-     - Setup -1.8 ps at WC after the clock tree, ``dir.state`` to ``merge.close_append``, on the tracker before its third append cycle
-     - Stopped for memory in global routing. The shipped tracker has had no layout run.
-   * - ``zam_combiner``
-     - Setup -2.8 ps at WC after global routing, ``merge.append_req`` to ``merge.merge``
-     - Not finished, in the second pass of the detailed router after 7,540 violations in the first (8.5 GB).
+     - Result
+     - Path or reason
+   * - ``fill_wb_stage``
+     - 72,660 cells, every net routed, no DRC, setup -1.0 ps at WC, hold 55.5 ps at WC, setup 431.8 ps and hold 21.3 ps at BC
+     - ``force_slot_i`` to ``read_line_addr_o``, an input-to-output path of 40 % of the cycle
    * - ``fill_table``
-     - Setup -6.0 ps at WC after global routing, from a flop to ``readout_addr_o``
-     - Stopped for memory at the start of the detailed router.
-   * - ``fill_victim``
-     - Setup 122.3 ps at WC after global routing, 11,923 violations after the first pass of the detailed router
-     - Stopped for memory (8.1 GB).
-   * - ``fill_mshr``
-     - Hold repaired with 893 buffers after the clock tree, no violation at 20 % of the first pass of the detailed router
-     - Killed for memory at 6.3 GB.
-   * - ``fill_wb_lanes``
-     - 8,300 violations at 20 % of the second pass of the detailed router
-     - Stopped for time.
-   * - ``zam_recall_engine``, ``lb_directory``, ``lb_rmw``, ``fill_wb_stage``, ``fill_stage``
-     - none
-     - Not started.
+     - FILL_TABLE_RESULT
+     - FILL_TABLE_REASON
+   * - ``zam_tracker``
+     - TRACKER_RESULT
+     - TRACKER_REASON
+   * - ``zam_recall_engine``, ``zam_combiner``, ``lb_directory``, ``fill_stage``, ``fill_mshr``, ``fill_victim``, ``fill_wb_lanes``
+     - none with the current SDC
+     - Not run. A detailed route of these units takes 20 to 60 minutes and peaks at 6 to 10.4 GB, so two run at a time, and the time ran out.
 
-The misses of the tracker and the combiner are paths from an input to an output, which a unit run leaves 40 % of the cycle and the port reference does not change. The miss of ``fill_table`` starts at a flop, which the propagated clock launches after the tree. The previous SDC captured the output at the ideal edge, and the current one captures it at a register clock pin, so the insertion delay stands at both ends of that path. No budget change has been made for these paths.
+A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``, about 1,640 ps of logic after an input delay of 666.6 ps. That run led to the tracker's own flops (Architecture, section Issue), after which unit synthesis gives 613.2 ps on input-to-register paths against 202.0 ps before.
+
+``fill_table`` and ``fill_wb_stage`` miss on paths from an input to an output. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
 
 Whole block, placed
 -------------------
 
 ``syn/place.sh <work folder>`` takes the flat netlist of ``zam_top`` through the flow's floorplan and placement at 40 % core utilization, like most units, so that its wire lengths compare with theirs. Timing-driven and routability-driven global placement are off, because each runs the resizer or the global router again inside the placer loop, which on the whole block costs hours and several GB more, so placement follows wire length only. abc buffers every net of high fanout as a chain of BUFx2 with ten loads each, and timing-driven placement would remove those buffers first. Without it the script removes them at the floorplan (``REMOVE_ABC_BUFFERS=1``), and the resizer buffers the nets again after global placement. The script then times the placed block at WC with parasitics estimated from placement (``syn/place_report.tcl``) and reports the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with the units of their registers, and the run time and peak memory of every step. It fails when the flow fails, when a figure is missing or when setup slack at WC is negative. No clock tree is built, so hold is not checked. The flow synthesizes again only when the RTL, the libraries or the SDC are newer than its netlist.
 
-The run below (``make place``, NUM_CORES=4) is of the RTL with the tracker's third append cycle and before the changes listed at the end of this section, with the netlist of the flat run under Whole block. It fails.
+The run below (``make place``, NUM_CORES=4) is of the RTL with the tracker's third append cycle, before the tracker kept its own line-valid and recall-block flops and before the reset copies (Architecture, sections Issue and Clock and reset), with the netlist of the flat run under Whole block. It fails.
 
 ======================================  ==========
 Figure                                  Value
@@ -388,6 +382,8 @@ reset register to the other units and the outputs        -711.0    3,310
 - The worst register paths cross units within the cycle. A state bit of the recall engine reaches the append stages of the tracker and the ingress queues through the release correction of the lookup, and the directory state reaches the chain head and the ready flops through the issue pick.
 
 An earlier run of this target, on the RTL before the third append cycle and with abc's buffer chains kept, gave -1,066.7 ps and 8,538 failing endpoints.
+
+The shipped RTL answers two of these groups. Every layout unit now has its own reset register, so no reset net spans the block, and the tracker's issue pick starts from tracker flops, so the directory state no longer reaches the chain head or the ready flops within the cycle. Neither has been through a placed run. The paths from the recall engine through the release correction into the tracker and the ingress queues, and the line-port inputs into the fill engine, are unchanged.
 
 The floorplan and placement took 62 minutes on a shared machine: floorplan 8.5 minutes (mostly the removal of buffers), macro placement 7.4, global placement 14.7 with its first pass, the resizer 15.1 and detailed placement 15.3. The peak was 3.8 GB, in detailed placement.
 
@@ -447,8 +443,8 @@ No other top-level test has run on a netlist of the shipped RTL.
 Not run
 =======
 
-- The placed run of the shipped RTL. The one placed run is of the RTL before the third append cycle, and no timing repair, clock tree or route of the whole block has been run.
-- Layouts with the current SDC of the eleven units under Units without a pass.
-- Port budgets taken from the hierarchical run for the paths that run through a unit from input to output. Every port of every unit carries the uniform 30 % budget.
+- ``make synth``, ``make synth-hier``, ``make place`` and the gate-level checks on the shipped RTL. Their runs above are of the RTL before the tracker's own flops and the reset copies, and no timing repair, clock tree or route of the whole block has been run.
+- ``make budgets`` on the shipped RTL. The budget files come from ``make synth-hier`` of commit ``fb218f6``, and the generator refuses a netlist whose RTL differs from the tree's, so it must run again after ``make synth-hier``. The RTL of the combiner and the fill table is unchanged since then.
+- Layouts with the current SDC of the seven units that Units without a pass lists as not run.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.
