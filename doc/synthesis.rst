@@ -327,18 +327,18 @@ Ten units have no passing layout, so ``make pnr`` on the whole list fails. The t
      - 72,660 cells, every net routed, no DRC, setup -1.0 ps at WC, hold 55.5 ps at WC, setup 431.8 ps and hold 21.3 ps at BC
      - ``force_slot_i`` to ``read_line_addr_o``, an input-to-output path of 40 % of the cycle
    * - ``fill_table``
-     - FILL_TABLE_RESULT
-     - FILL_TABLE_REASON
+     - 62,207 cells, every net routed, no DRC, setup -16.1 ps at WC, hold 91.9 ps at WC, setup 420.1 ps and hold 40.3 ps at BC, with the uniform port delays. A second run with the port budget was stopped in the detailed router, at 9.2 GB beside the tracker's 13.8 GB, to keep the machine out of memory.
+     - ``commit_line_addr_i`` to ``commit_blocked_o``, an input-to-output path of 40 % of the cycle
    * - ``zam_tracker``
-     - TRACKER_RESULT
-     - TRACKER_REASON
+     - 100,867 cells, every net routed, no DRC, setup -3.2 ps at WC, hold 60.7 ps at WC, setup 443.8 ps and hold 20.2 ps at BC, on the shipped RTL
+     - ``residency.release_slot`` to ``victim.advance``, an input-to-output path of 40 % of the cycle
    * - ``zam_recall_engine``, ``zam_combiner``, ``lb_directory``, ``fill_stage``, ``fill_mshr``, ``fill_victim``, ``fill_wb_lanes``
      - none with the current SDC
      - Not run. A detailed route of these units takes 20 to 60 minutes and peaks at 6 to 10.4 GB, so two run at a time, and the time ran out.
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``, about 1,640 ps of logic after an input delay of 666.6 ps. That run led to the tracker's own flops (Architecture, section Issue), after which unit synthesis gives 613.2 ps on input-to-register paths against 202.0 ps before.
 
-``fill_table`` and ``fill_wb_stage`` miss on paths from an input to an output. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
+``zam_tracker``, ``fill_table`` and ``fill_wb_stage`` miss on paths from an input to an output, by 3.2 ps, 16.1 ps and 1.0 ps. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
 
 Whole block, placed
 -------------------
@@ -445,6 +445,6 @@ Not run
 
 - ``make synth``, ``make synth-hier``, ``make place`` and the gate-level checks on the shipped RTL. Their runs above are of the RTL before the tracker's own flops and the reset copies, and no timing repair, clock tree or route of the whole block has been run.
 - ``make budgets`` on the shipped RTL. The budget files come from ``make synth-hier`` of commit ``fb218f6``, and the generator refuses a netlist whose RTL differs from the tree's, so it must run again after ``make synth-hier``. The RTL of the combiner and the fill table is unchanged since then.
-- Layouts with the current SDC of the seven units that Units without a pass lists as not run.
+- Layouts with the current SDC of the seven units that Units without a pass lists as not run, and the layout of ``fill_table`` with its port budget.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.

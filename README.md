@@ -50,7 +50,7 @@ The documents are in `doc`: the specification (Zagarolo-AMU interface), the desi
 
 ## Status
 
-Every unit of the block is in the RTL and runs at the top level, and the flat synthesis of the block meets the clock before placement. The block is not released: the placed run of the whole block fails setup, and the unit layouts are not complete (Known issues).
+Every unit of the block is in the RTL and runs at the top level. The block is not released. The placed run of the whole block fails setup, the unit layouts are not complete, and the flat synthesis, the placed run and the gate-level checks have not been repeated on the shipped RTL (Known issues).
 
 | Unit | RTL | Own test |
 |---|---|---|
@@ -88,7 +88,7 @@ It runs these targets in order:
 | `make formal` | SymbiYosys proofs of the ordering and once-only rules (Formal proofs); a proof that fails, times out or is undecided fails the target unless it is listed in `dv/formal/known_failures.txt` |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, deliberate test bugs applied one at a time to a copy of the tree, each against the test that must catch it |
 
-Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make soak-fill` does the same for the fill engine unit test, `make synth` synthesizes and times the whole block, `make synth-hier` does the same with the unit boundaries kept, `make place` places the flat netlist of `make synth` and times it with placement parasitics, `make gatesim` and `make gate-x` check the synthesized netlist (Synthesis, section Gate-level checks), `make formal-planted` runs the fill engine proofs on copies of the RTL with planted faults and expects each to fail, and `make pnr` places and routes the units listed in `syn/pnr_units.txt` (`PNR_JOBS` of them at once).
+Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make soak-fill` does the same for the fill engine unit test, `make synth` synthesizes and times the whole block, `make synth-hier` does the same with the unit boundaries kept, `make place` places the flat netlist of `make synth` and times it with placement parasitics, `make budgets` derives the port budgets of the units marked in `syn/budget_units.txt` from `make synth-hier`, `make gatesim` and `make gate-x` check the synthesized netlist (Synthesis, section Gate-level checks), `make formal-planted` runs the fill engine proofs on copies of the RTL with planted faults and expects each to fail, and `make pnr` places and routes the units listed in `syn/pnr_units.txt` (`PNR_JOBS` of them at once).
 
 The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyPI. It has no BF16 arithmetic, so BF16 sums are FP32 sums rounded once to BF16 by the generator, which is exact for addition. The FP ALU unit test regenerates the vectors with softfloatpy and fails when they differ from the committed ones, so `make test` needs it. `.ci/run` installs it into a virtual environment in `build/venv` (Debian's system Python refuses pip installs) and passes that interpreter to the test as `ZAM_PYTHON`. Outside CI, point `ZAM_PYTHON` at any Python that has softfloatpy.
 
@@ -104,25 +104,25 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall, acceptance to last write-back beat | 48 cycles | 16 at most over 16 recalls | `recall_latency` |
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
-| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 314.2 ps at WC, no failing endpoint (389,012 cells, 49,660 flops, 57,744.7 um2); 279.8 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
-| clock, whole block after placement | 450 MHz at WC | not met on the RTL before the third append cycle: worst setup slack -1,066.7 ps, 8,538 failing endpoints, no timing repair | `make place` |
+| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met on the RTL before the tracker's own flops and the reset copies: worst setup slack 314.2 ps at WC, no failing endpoint (389,012 cells, 49,660 flops, 57,744.7 um2); 279.8 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
+| clock, whole block after placement | 450 MHz at WC | not met on the RTL before the tracker's own flops and the reset copies: worst setup slack -1,126.7 ps, 21,946 failing endpoints, no timing repair | `make place` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,155 of 2,155) and branches 99.9 % (1,005 of 1,006) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
-| mutants | every row killed | 32 of 32 killed by the test of their row, none waived | `make mutants` |
+| mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1` (Verification, section CI run time) | `.ci/run` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 12 of the 23 listed units pass, 11 have no pass | `make pnr` |
-| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass on the flat netlist, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 13 of the 23 listed units pass, 3 miss setup at WC by 1.0 to 16.1 ps, 7 have had no run with the current SDC | `make pnr` |
+| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the RTL before the tracker's own flops and the reset copies, `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 3,666,534 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
 
-`make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells that the flow routes in reasonable time. The line buffer and the fill engine are listed as their sub-units, and every cell of the block is in a listed unit except the own level of `zam_top`. `fill_stage` runs twice, with 16 buffers of 16-bit words and with four buffers of 64-bit words, and every other unit runs at full size. Each unit's ports get the block's 30 % maximum and 5 % minimum delays, launched and captured at the clock pin of one of the unit's registers (Synthesis, section Constraints). `make place` takes the whole block through floorplan and placement only, which shows the paths between units with wires (Synthesis, section Whole block, placed).
+`make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells that the flow routes in reasonable time. The line buffer and the fill engine are listed as their sub-units, and every cell of the block is in a listed unit except the own level of `zam_top`. `fill_stage` runs twice, with 16 buffers of 16-bit words and with four buffers of 64-bit words, and every other unit runs at full size. Each unit's ports get the block's 30 % maximum and 5 % minimum delays, launched and captured at the clock pin of one of the unit's registers (Synthesis, section Constraints). The paths from an input to an output of `zam_combiner` and `fill_table` take their window from `make synth-hier` instead (Synthesis, section Port budgets). `make place` takes the whole block through floorplan and placement only, which shows the paths between units with wires (Synthesis, section Whole block, placed).
 
 ## Known issues
 
-- The placed run of the whole block fails setup at WC by up to 1,066.7 ps on 8,538 endpoints, without timing repair: the reset register's net, the line-port inputs into the MSHR file, the directory, the table and the poisoned-fill queues, and the paths from the directory state through the tracker's issue pick. It ran on the RTL before the third append cycle, which took the victim stage off the paths into the chain and the combiner, and it has not been repeated (Synthesis, section Whole block, placed).
-- Layout is not complete, so `make pnr` on the whole list fails. `lb_bank_array`, `zam_response`, `zam_watch_table`, `zam_barrier`, `fill_stage_wide`, `zam_ingress`, `zam_fp_alu`, `zam_int_alu`, `zam_csr`, `fill_poison`, `zam_lb_wake` and `lb_bank_sched` pass with the current SDC. Eleven units have no pass (Synthesis, sections Layout results and Units without a pass).
-- `zam_tracker`, `zam_combiner` and `fill_table` missed setup at WC by 1.8 ps, 2.8 ps and 6.0 ps before the detailed route in runs with the previous SDC, and the shipped tracker has had no layout run. `fill_victim`, `fill_mshr` and `fill_wb_lanes` were stopped for memory or time, and five units have not been started (Synthesis, section Units without a pass).
-- Five units have less than 200 ps of setup slack in unit synthesis, on port-to-port paths: `zam_tracker` 95.8 ps, `zam_recall_engine` 123.7 ps, `lb_directory` 125.0 ps, `fill_wb_stage` 152.7 ps and `zam_combiner` 178.1 ps, while layout cost the units with both figures 63.2 ps to 330.3 ps (Synthesis, section Unit synthesis).
+- The placed run of the whole block fails setup at WC. The run of `make place` gives -1,126.7 ps and 21,946 failing endpoints, on the RTL before the tracker's own flops and the reset copies. The best of its two runs, on the RTL before the third append cycle and with abc's buffer chains kept, gave -1,066.7 ps and 8,538 failing endpoints. No timing repair runs in these steps, and paths inside units that pass their own layouts fail there too. Half of the failing endpoints start at the single reset register, which the shipped RTL has replaced by one copy per layout unit. The paths from the recall engine through the lookup's release correction into the tracker and the ingress queues (-1,126.7 ps) and the line-port inputs into the fill engine are not restructured (Synthesis, section Whole block, placed).
+- Layout is not complete, so `make pnr` on the whole list fails. Thirteen of the 23 listed units pass with the current SDC. `zam_tracker`, `fill_table` and `fill_wb_stage` are routed with no DRC but miss setup at WC by 3.2 ps, 16.1 ps and 1.0 ps on paths from an input to an output, and the run of `fill_table` with its port budget was stopped for memory. `zam_recall_engine`, `zam_combiner`, `lb_directory`, `fill_stage`, `fill_mshr`, `fill_victim` and `fill_wb_lanes` have had no run with the current SDC (Synthesis, sections Layout results and Units without a pass).
+- `make synth`, `make synth-hier`, `make place`, `make gatesim` and `make gate-x` were last run on the RTL before the tracker's own flops and the reset copies, and `make budgets` refuses the RTL of the shipped tree until `make synth-hier` runs again (Synthesis, section Not run).
+- Three units without a passing layout have less than 200 ps of setup slack in unit synthesis, on port-to-port paths: `lb_directory` 125.0 ps, `fill_wb_stage` 152.7 ps and `zam_combiner` 178.1 ps, while layout cost the units with both figures 63.2 ps to 330.3 ps (Synthesis, section Unit synthesis).
 - abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 314.2 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
 - A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (Design review, rows 19 and 22).
 - An op in the third append cycle opens a new group instead of merging when its slot asks to issue its tail group and the issue goes to another slot or is gated by a bubble or a refill read. Results are exact, and groups are smaller in those cycles (Design review, row 25).
