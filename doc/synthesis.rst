@@ -338,7 +338,7 @@ Ten units have no passing layout, so ``make pnr`` on the whole list fails. The t
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``, about 1,640 ps of logic after an input delay of 666.6 ps. That run led to the tracker's own flops (Architecture, section Issue), after which unit synthesis gives 613.2 ps on input-to-register paths against 202.0 ps before.
 
-``zam_tracker``, ``fill_table`` and ``fill_wb_stage`` miss on paths from an input to an output, by 3.2 ps, 16.1 ps and 1.0 ps. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
+``zam_tracker``, ``fill_table`` and ``fill_wb_stage`` miss on paths from an input to an output, by 3.2 ps, 16.1 ps and 1.0 ps. In ``make synth-hier`` of commit ``fb218f6`` the tracker's pairs from ``residency.release_slot`` to ``victim.advance`` have 768.5 to 779.3 ps inside the tracker (Port budgets), less than the uniform 838.8 ps, so a budget would narrow that path and the tracker must shorten it. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
 
 Whole block, placed
 -------------------

@@ -142,14 +142,14 @@ A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most
 Results
 -------
 
-In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 32 rows of that tree were killed by the test that their row names, none waived. M40 and M41 were added later and were killed in a run of the tracker rows alone (``dv/mutants/run.sh`` with unit ``tracker``), M40 by the tracker unit test and M41 by ``a_tracker_block_of_entries`` in ``recall_mid_combine``. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
+In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 34 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
 
 Rows leave the table only when their line is gone. M05, M07, M09, M13, M23 and M37 left it when the pipelining and error-reporting changes rewrote their lines, with the reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters`` and M41 ``recall_mid_combine``.
 
 CI run time
 ===========
 
-``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away, on a machine whose other six cores ran two syntheses of the whole block:
+``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away, on a machine whose other six cores ran two syntheses of the whole block. That run was of an earlier tree with the same tests, 32 mutant rows and no reset copies. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 7 minutes 18 seconds of wall time and 2,492 seconds of CPU time, with nothing else running.
 
 .. code-block:: none
 

@@ -106,10 +106,10 @@ Each throughput and latency figure below was printed by the named test in `make 
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met on the RTL before the tracker's own flops and the reset copies: worst setup slack 314.2 ps at WC, no failing endpoint (389,012 cells, 49,660 flops, 57,744.7 um2); 279.8 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
 | clock, whole block after placement | 450 MHz at WC | not met on the RTL before the tracker's own flops and the reset copies: worst setup slack -1,126.7 ps, 21,946 failing endpoints, no timing repair | `make place` |
-| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,155 of 2,155) and branches 99.9 % (1,005 of 1,006) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
+| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,169 of 2,169) and branches 99.9 % (1,009 of 1,010) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
-| CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1` (Verification, section CI run time) | `.ci/run` |
+| CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows; the shipped tree took 7 min 18 s on eight cores (Verification, section CI run time) | `.ci/run` |
 | layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 13 of the 23 listed units pass, 3 miss setup at WC by 1.0 to 16.1 ps, 7 have had no run with the current SDC | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the RTL before the tracker's own flops and the reset copies, `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
