@@ -142,7 +142,7 @@ Each fault below was shown with a concrete case against the architecture before 
      - The tracker registers the recall engine's next-cycle block, and the recall checkers compare only a register of their own with the recall entries. In a copy where the tracker registers the vector twice, the recall lookup in test ``recall_mid_combine`` (seed 185) finds slot 24 held in cycle 1052, slot 24 still issues in 1053 together with its drain, and the first assertion to fire is the line buffer's readout check one cycle later. No block assertion fires, and nine of twelve tests with recalls pass.
      - missing check
      - A checker bound to ``zam_top`` compares the tracker's own register with the slots of the recall entries in BLOCK, READ and WRITE in every cycle.
-     - Checker ``zam_recall_block_chk`` (``a_tracker_block_of_entries``), which fails on that copy in ``recall_mid_combine``. Top-level tests with recalls, and the tracker unit test, which keeps its own register of the vector.
+     - Checker ``zam_recall_block_chk`` (``a_block_of_entries``) bound to ``zam_top`` on the tracker's register, which fails on that copy in ``recall_mid_combine``. Top-level tests with recalls, and the tracker unit test, which keeps its own register of the vector.
    * - 27
      - The Issue section said that the tracker's copy of the valid state equals the directory state in every cycle, and that the recall engine checker compares the registered block. Before the first reset both copies hold random values, and the recall checker's register is its own, not the tracker's.
      - wrong text

@@ -551,14 +551,13 @@ module zam_recall_engine
 
   assign block_taken = lookup2_valid_q && (state_q[lookup2_entry_q] == LOOKUP) && !wb_table_hit_i;
 
-  // Lowest held way, as u_held picks it.
-  for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_held_first
-    if (way == 0) begin : g_lowest
-      assign held_first[way] = held_way[way];
-    end else begin : g_upper
-      assign held_first[way] = held_way[way] && (held_way[way-1:0] == '0);
-    end
-  end
+  // Lowest held way, as u_held picks it, kept one-hot for the slot decode.
+  zam_prio_arb #(
+      .N(ZAM_WAYS)
+  ) u_held_first (
+      .req_i  (held_way),
+      .grant_o(held_first)
+  );
 
   always_comb begin
     for (int slot = 0; slot < ZAM_SLOTS; slot++) begin

@@ -1,11 +1,11 @@
-// The recall block that the tracker's arbiter reads, against the recall entries.
+// A registered recall block vector against the slots of the recall entries.
 module zam_recall_block_chk
   import zam_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic      [  ZAM_SLOTS-1:0] tracker_block,  // the tracker's register
+    input logic      [  ZAM_SLOTS-1:0] block,  // registered next-cycle block
     input logic      [ZAM_RECALLS-1:0] entry_blocking,  // entry in BLOCK, READ or WRITE
     input zam_slot_t [ZAM_RECALLS-1:0] entry_slot
 );
@@ -21,15 +21,7 @@ module zam_recall_block_chk
     end
   end
 
-  a_tracker_block_of_entries :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tracker_block == entry_block);
+  a_block_of_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block == entry_block);
 
 endmodule
-
-bind zam_top zam_recall_block_chk u_zam_recall_block_chk (
-    .clk_i         (clk_i),
-    .rst_ni        (u_tracker.rst_ni),
-    .tracker_block (u_tracker.recall_block_q),
-    .entry_blocking(u_recall_engine.entry_blocking),
-    .entry_slot    (u_recall_engine.slot_q)
-);

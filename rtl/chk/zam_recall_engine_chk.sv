@@ -282,7 +282,6 @@ module zam_recall_engine_chk
   // A register of the next-cycle block, as the tracker keeps one. It must equal
   // the slots of the entries in BLOCK, READ or WRITE in every cycle.
   logic [ZAM_SLOTS-1:0] recall_block_q;
-  logic [ZAM_SLOTS-1:0] entry_block;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -292,17 +291,13 @@ module zam_recall_engine_chk
     end
   end
 
-  always_comb begin
-    entry_block = '0;
-    for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
-      if (entry_blocking[entry]) begin
-        entry_block[slot_q[entry]] = 1'b1;
-      end
-    end
-  end
-
-  a_block_of_entries :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) recall_block_q == entry_block);
+  zam_recall_block_chk u_block_of_entries (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .block         (recall_block_q),
+      .entry_blocking(entry_blocking),
+      .entry_slot    (slot_q)
+  );
 
   // DRAIN AND RELEASE
   a_drain_quiet :

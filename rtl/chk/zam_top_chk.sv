@@ -308,3 +308,12 @@ module zam_top_chk
 endmodule
 
 bind zam_top zam_top_chk u_zam_top_chk (.*);
+
+// The recall block that the tracker's arbiter reads.
+bind zam_top zam_recall_block_chk u_zam_tracker_block_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (u_tracker.rst_ni),
+    .block         (u_tracker.recall_block_q),
+    .entry_blocking(u_recall_engine.entry_blocking),
+    .entry_slot    (u_recall_engine.slot_q)
+);

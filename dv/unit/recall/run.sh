@@ -13,6 +13,7 @@ files=(
   $(sed -e 's/#.*//' "$root/rtl/lib/zam_lib.f" | sed -e "s#^rtl#$root/rtl#")
   $(sed -e 's/#.*//' "$root/rtl/lib/zam_lib_chk.f" | sed -e "s#^rtl#$root/rtl#")
   "$root/rtl/zam_recall_engine.sv"
+  "$root/rtl/chk/zam_recall_block_chk.sv"
   "$root/rtl/chk/zam_recall_engine_chk.sv"
   "$root/rtl/chk/zam_recall_answer_chk.sv"
   "$root/dv/unit/recall/tb_recall.sv"
