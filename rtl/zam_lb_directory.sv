@@ -75,6 +75,9 @@ module zam_lb_directory
   // LOOKUP
   logic     [ZAM_SET_W-1:0] lookup_set;
   zam_tag_t                 lookup_tag;
+  logic     [ZAM_SLOTS-1:0] slot_live;
+  logic     [ZAM_SLOTS-1:0] slot_used;
+  logic     [ZAM_SLOTS-1:0] slot_match;
   logic     [ ZAM_WAYS-1:0] way_hit;
   logic     [ZAM_WAY_W-1:0] hit_way;
 
@@ -83,11 +86,11 @@ module zam_lb_directory
 
   // Every slot is matched before the set select, so the set bits select one
   // match bit per way instead of every tag and state bit.
-  logic [ZAM_SLOTS-1:0] slot_match;
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot
-    assign slot_match[slot] = (state_q[slot] inside {ZAM_SLOT_NEED_FILL, ZAM_SLOT_FILLING,
-                                                     ZAM_SLOT_VALID, ZAM_SLOT_DRAINING})
-                              && tag_q[slot] == lookup_tag;
+    assign slot_live[slot] = state_q[slot] inside {ZAM_SLOT_NEED_FILL, ZAM_SLOT_FILLING,
+                                                   ZAM_SLOT_VALID, ZAM_SLOT_DRAINING};
+    assign slot_used[slot] = state_q[slot] != ZAM_SLOT_INVALID;
+    assign slot_match[slot] = slot_live[slot] && tag_q[slot] == lookup_tag;
   end
 
   for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_way
@@ -105,7 +108,22 @@ module zam_lb_directory
   assign lookup_slot_o = {lookup_set, hit_way};
 
   // EVICTION
-  assign evict_valid_o = alloc_valid_i && state_q[alloc_slot_i] != ZAM_SLOT_INVALID;
+  // The occupied bit has its own set and way decodes, apart from the write
+  // decoders that alloc_slot_i also drives, to keep this port path short.
+  logic [ZAM_SETS-1:0] evict_set;
+  logic [ZAM_WAYS-1:0] evict_way;
+  logic [ZAM_SETS-1:0] evict_set_used;
+
+  for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_evict_way
+    assign evict_way[way] = alloc_slot_i[ZAM_WAY_W-1:0] == ZAM_WAY_W'(way);
+  end
+
+  for (genvar set = 0; set < ZAM_SETS; set++) begin : g_evict_set
+    assign evict_set[set] = alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W] == ZAM_SET_W'(set);
+    assign evict_set_used[set] = evict_set[set] && |(evict_way & slot_used[set*ZAM_WAYS+:ZAM_WAYS]);
+  end
+
+  assign evict_valid_o = alloc_valid_i && |evict_set_used;
   assign evict_slot_o  = alloc_slot_i;
 
   // SLOT STATE
@@ -117,9 +135,16 @@ module zam_lb_directory
     readout_wait_d = readout_wait_q;
 
     if (alloc_valid_i) begin
-      state_d[alloc_slot_i] = ZAM_SLOT_NEED_FILL;
+      state_d[alloc_slot_i]  = ZAM_SLOT_NEED_FILL;
       poison_d[alloc_slot_i] = '0;
-      readout_wait_d[alloc_slot_i] = state_q[alloc_slot_i] != ZAM_SLOT_INVALID;
+    end
+
+    // Each slot takes its own occupied bit, which avoids a 128-way read of
+    // the states that would share the eviction select.
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      if (alloc_valid_i && alloc_slot_i == ZAM_SLOT_W'(slot)) begin
+        readout_wait_d[slot] = slot_used[slot];
+      end
     end
 
     if (readout_done_valid_i) begin
