@@ -420,6 +420,7 @@ class zam_tb_tests;
   `include "zam_tb_tests_cover.svh"
   `include "zam_tb_tests_corner.svh"
   `include "zam_tb_tests_poison.svh"
+  `include "zam_tb_tests_race.svh"
 
   task run_test(string name);
     int value;
@@ -505,6 +506,7 @@ class zam_tb_tests;
       "poison_recall_evict": test_poison_recall_evict();
       "poison_random_mix": test_poison_random_mix();
       "poison_fill_meets_ecc": test_poison_fill_meets_ecc();
+      "race_storm": test_race_storm();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
