@@ -40,6 +40,7 @@ module zam_fill_stage
 
   localparam int unsigned INDEX_W = $clog2(BUFFERS);
   localparam int unsigned COUNT_W = $clog2(BUFFERS + 1);
+  localparam int unsigned TAKEN_W = $clog2(ZAM_FILL_LANES + 1);
 
   // BEAT BUFFERS
   logic [BUFFERS-1:0] valid_q;
@@ -84,7 +85,10 @@ module zam_fill_stage
   logic [ZAM_WORDS-1:0] offer_load;
   logic [BUFFERS-1:0][ZAM_WORDS_PER_BEAT-1:0] written_now;
   logic [BUFFERS-1:0] complete;
-  logic [COUNT_W-1:0] free_next;
+  logic [COUNT_W-1:0] free_count;
+  logic [ZAM_FILL_LANES:0] room_after;  // by the number of beats taken now
+  logic [TAKEN_W-1:0] beats_taken;
+  logic [ZAM_RECALLS-1:0] force_staged;
   logic [ZAM_SLOTS-1:0] line_done;
   zam_slot_t done_slot;
   logic done_found;
@@ -134,15 +138,28 @@ module zam_fill_stage
   // ROOM FOR TWO BEATS IN THE NEXT CYCLE
   // The MSHR side registers this into the lane ready. Buffers that empty in
   // this cycle are counted one cycle late, which keeps the bank handshakes
-  // off the ready path.
+  // off the ready path. Each beat taken now uses up one free buffer while
+  // any is left, so the flag is chosen by the number of beats from
+  // thresholds on the free count, which keeps beat_valid_i at the end.
   always_comb begin
-    free_next = '0;
+    free_count = '0;
     for (int index = 0; index < BUFFERS; index++) begin
-      free_next = free_next + COUNT_W'(!(valid_q[index] | alloc[index]));
+      free_count = free_count + COUNT_W'(!valid_q[index]);
     end
   end
 
-  assign room_o = int'(free_next) >= int'(ZAM_FILL_LANES);
+  for (genvar taken = 0; taken <= ZAM_FILL_LANES; taken++) begin : g_room
+    assign room_after[taken] = int'(free_count) >= int'(ZAM_FILL_LANES + taken);
+  end
+
+  always_comb begin
+    beats_taken = '0;
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      beats_taken = beats_taken + TAKEN_W'(beat_valid_i[lane]);
+    end
+  end
+
+  assign room_o = room_after[beats_taken];
 
   // FORCED SLOT
   // The bank scheduler asks for issue bubbles while any word of the forced
@@ -156,7 +173,17 @@ module zam_fill_stage
     assign forced[index] = valid_q[index] & (|match);
   end
 
-  assign forced_wait_o = rst_ni & (|forced);
+  // The wait flag has its own tree, ordered by recall entry, so that the
+  // loads of the forced vector on the bank requests stay off the port.
+  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_wait
+    logic [BUFFERS-1:0] staged;
+    for (genvar index = 0; index < BUFFERS; index++) begin : g_buffer
+      assign staged[index] = valid_q[index] & (slot_q[index] == force_slot_i[entry]);
+    end
+    assign force_staged[entry] = force_valid_i[entry] & (|staged);
+  end
+
+  assign forced_wait_o = rst_ni & (|force_staged);
 
   // BANK WRITES
   // Each bank offers one word from a register, so the line buffer sees the
