@@ -13,6 +13,30 @@ module zam_combiner
           zam_free_if.sink      free
 );
 
+  // HELPERS
+  function automatic zam_value_t size_mask(zam_size_e size);
+    logic [15:0] bytes;
+    zam_value_t mask;
+    bytes = zam_size_bytes(size);
+    for (int index = 0; index < 16; index++) begin
+      mask[8*index+:8] = {8{bytes[index]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic mergeable(zam_class_e op_class);
+    return (op_class != ZAM_CL_FP) && (op_class != ZAM_CL_WAIT);
+  endfunction
+
+  logic       [ZAM_OPEN_GROUPS-1:0]                     open;
+  zam_slot_t  [ZAM_OPEN_GROUPS-1:0]                     open_slot;
+  zam_entry_t [ZAM_OPEN_GROUPS-1:0]                     open_group;
+  logic       [ZAM_OPEN_GROUPS-1:0][  ZAM_MEMBER_W-1:0] open_last;
+  logic       [ZAM_OPEN_GROUPS-1:0][ZAM_WORD_IDX_W-1:0] open_word;
+  logic       [ZAM_OPEN_GROUPS-1:0][ZAM_BYTE_IDX_W-1:0] open_offset;
+  zam_size_e  [ZAM_OPEN_GROUPS-1:0]                     open_size;
+  zam_class_e [ZAM_OPEN_GROUPS-1:0]                     open_class;
+  zam_value_t [ZAM_OPEN_GROUPS-1:0]                     open_compare;
   logic       group_write;
   zam_entry_t group_write_entry;
   zam_value_t group_write_value;
@@ -26,6 +50,80 @@ module zam_combiner
   zam_entry_t prefix_read_entry;
   zam_value_t prefix;
 
+  // MERGE DECISION
+  // The merge ports are decided here from the append and the open-group table
+  // of u_merge. Both sides below keep their own hierarchy in synthesis, so abc
+  // maps this logic alone and times the paths from the append to the merge
+  // ports as its critical ones. In one module with the fold loop, abc spends
+  // the slack of these paths on area.
+  logic [ZAM_OPEN_GROUPS-1:0] slot_hit;
+  logic [ZAM_OPEN_GROUPS-1:0] key_match;
+  logic [ZAM_OPEN_GROUPS-1:0] compare_match;
+  logic [ZAM_OPEN_GROUPS-1:0] merge_hit;
+  logic                       append_compare;
+
+  assign append_compare = merge.append_req.op_class == ZAM_CL_CMP;
+
+  // The compare value is masked with the group's own size, which equals the
+  // append's size whenever the key matches. This keeps the size decode of the
+  // append off the merge path. Stored bits above the size must be zero.
+  for (genvar index = 0; index < ZAM_OPEN_GROUPS; index++) begin : g_match
+    assign slot_hit[index] = open[index] && (open_slot[index] == merge.append_slot);
+    assign key_match[index] =
+        (open_word[index] == merge.append_req.word) &&
+        (open_offset[index] == merge.append_req.byte_offset) &&
+        (open_size[index] == merge.append_req.size) &&
+        (open_class[index] == merge.append_req.op_class);
+    assign compare_match[index] =
+        !(|((merge.append_req.compare ^ open_compare[index]) & size_mask(open_size[index]))) &&
+        !(|(open_compare[index] & ~size_mask(open_size[index])));
+    assign merge_hit[index] =
+        slot_hit[index] && key_match[index] && (!append_compare || compare_match[index]);
+  end
+
+  // At most one open group per slot, so the slot hit alone selects the entry.
+  assign merge.merge = merge.append_valid && ctrl_i.merge_enable &&
+      mergeable(merge.append_req.op_class) && !merge.append_first && !merge.close_append &&
+      (|merge_hit);
+
+  // MERGE GROUP AND INDEX
+  // A tree of 2:1 muxes picks the lowest hit, and no hit selects entry 0. Each
+  // level passes on the left value when the left half has a hit.
+  localparam int unsigned SELECT_LEVELS = $clog2(ZAM_OPEN_GROUPS);
+
+  logic       [SELECT_LEVELS:0][ZAM_OPEN_GROUPS-1:0]                   select_hit;
+  zam_entry_t [SELECT_LEVELS:0][ZAM_OPEN_GROUPS-1:0]                   select_group;
+  logic       [SELECT_LEVELS:0][ZAM_OPEN_GROUPS-1:0][ZAM_MEMBER_W-1:0] select_index;
+
+  always_comb begin
+    select_hit = '0;
+    select_group = '0;
+    select_index = '0;
+    for (int index = 0; index < ZAM_OPEN_GROUPS; index++) begin
+      select_hit[0][index] = slot_hit[index];
+      select_group[0][index] = open_group[index];
+      select_index[0][index] = open_last[index] + ZAM_MEMBER_W'(1);
+    end
+
+    for (int level = 0; level < SELECT_LEVELS; level++) begin
+      for (int node = 0; node < (ZAM_OPEN_GROUPS >> (level + 1)); node++) begin
+        select_hit[level+1][node] = select_hit[level][2*node] || select_hit[level][2*node+1];
+        if (select_hit[level][2*node]) begin
+          select_group[level+1][node] = select_group[level][2*node];
+          select_index[level+1][node] = select_index[level][2*node];
+        end else begin
+          select_group[level+1][node] = select_group[level][2*node+1];
+          select_index[level+1][node] = select_index[level][2*node+1];
+        end
+      end
+    end
+  end
+
+  assign merge.merge_group = select_hit[SELECT_LEVELS][0] ?
+      select_group[SELECT_LEVELS][0] : open_group[0];
+  assign merge.merge_index = select_hit[SELECT_LEVELS][0] ?
+      select_index[SELECT_LEVELS][0] : select_index[0][0];
+
   // MERGE SIDE
   zam_combiner_merge u_merge (
       .clk_i                (clk_i),
@@ -34,14 +132,19 @@ module zam_combiner
       .append_valid_i       (merge.append_valid),
       .append_req_i         (merge.append_req),
       .append_slot_i        (merge.append_slot),
-      .append_first_i       (merge.append_first),
-      .merge_o              (merge.merge),
-      .merge_group_o        (merge.merge_group),
-      .merge_index_o        (merge.merge_index),
+      .merge_i              (merge.merge),
+      .open_o               (open),
+      .open_slot_o          (open_slot),
+      .open_group_o         (open_group),
+      .open_last_o          (open_last),
+      .open_word_o          (open_word),
+      .open_offset_o        (open_offset),
+      .open_size_o          (open_size),
+      .open_class_o         (open_class),
+      .open_compare_o       (open_compare),
       .close_valid_i        (merge.close_valid),
       .close_slot_i         (merge.close_slot),
       .close_last_i         (merge.close_last),
-      .close_append_i       (merge.close_append),
       .group_busy_o         (merge.group_busy),
       .group_write_o        (group_write),
       .group_write_entry_o  (group_write_entry),

@@ -1,5 +1,5 @@
 // Open-group table and pipelined operand folds on the append side of the combiner.
-module zam_combiner_merge
+(* keep_hierarchy *) module zam_combiner_merge
   import zam_pkg::*;
 (
     input logic clk_i,
@@ -7,22 +7,29 @@ module zam_combiner_merge
     input logic merge_enable_i,
 
     // APPEND
-    input  logic                              append_valid_i,
+    input  logic           append_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The line address, the store flag and the FP fields play no part in a merge.
-    input  zam_chain_req_t                    append_req_i,
+    input  zam_chain_req_t append_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  zam_slot_t                         append_slot_i,
-    input  logic                              append_first_i,
-    output logic                              merge_o,
-    output zam_entry_t                        merge_group_o,
-    output logic           [ZAM_MEMBER_W-1:0] merge_index_o,
+    input  zam_slot_t      append_slot_i,
+    input  logic           merge_i,
+
+    // OPEN-GROUP TABLE
+    output logic       [ZAM_OPEN_GROUPS-1:0]                     open_o,
+    output zam_slot_t  [ZAM_OPEN_GROUPS-1:0]                     open_slot_o,
+    output zam_entry_t [ZAM_OPEN_GROUPS-1:0]                     open_group_o,
+    output logic       [ZAM_OPEN_GROUPS-1:0][  ZAM_MEMBER_W-1:0] open_last_o,
+    output logic       [ZAM_OPEN_GROUPS-1:0][ZAM_WORD_IDX_W-1:0] open_word_o,
+    output logic       [ZAM_OPEN_GROUPS-1:0][ZAM_BYTE_IDX_W-1:0] open_offset_o,
+    output zam_size_e  [ZAM_OPEN_GROUPS-1:0]                     open_size_o,
+    output zam_class_e [ZAM_OPEN_GROUPS-1:0]                     open_class_o,
+    output zam_value_t [ZAM_OPEN_GROUPS-1:0]                     open_compare_o,
 
     // CLOSE AND BUSY
     input  logic                         close_valid_i,
     input  zam_slot_t                    close_slot_i,
     input  logic                         close_last_i,
-    input  logic                         close_append_i,
     output logic       [ZAM_ENTRIES-1:0] group_busy_o,
 
     // GROUP AND MEMBER WRITES
@@ -39,18 +46,11 @@ module zam_combiner_merge
 
   localparam int unsigned TABLE_W = $clog2(ZAM_OPEN_GROUPS);
   localparam logic [ZAM_MEMBER_W-1:0] LAST_INDEX = ZAM_MEMBER_W'(ZAM_MAX_MEMBERS - 1);
-
   typedef logic [TABLE_W-1:0] table_index_t;
 
   // HELPERS
-  function automatic zam_value_t size_mask(zam_size_e size);
-    logic [15:0] bytes;
-    zam_value_t mask;
-    bytes = zam_size_bytes(size);
-    for (int index = 0; index < 16; index++) begin
-      mask[8*index+:8] = {8{bytes[index]}};
-    end
-    return mask;
+  function automatic logic mergeable(zam_class_e op_class);
+    return (op_class != ZAM_CL_FP) && (op_class != ZAM_CL_WAIT);
   endfunction
 
   function automatic zam_word_t sign_extend(zam_word_t value, zam_size_e size);
@@ -74,8 +74,14 @@ module zam_combiner_merge
     endcase
   endfunction
 
-  function automatic logic mergeable(zam_class_e op_class);
-    return (op_class != ZAM_CL_FP) && (op_class != ZAM_CL_WAIT);
+  function automatic zam_value_t size_mask(zam_size_e size);
+    logic [15:0] bytes;
+    zam_value_t mask;
+    bytes = zam_size_bytes(size);
+    for (int index = 0; index < 16; index++) begin
+      mask[8*index+:8] = {8{bytes[index]}};
+    end
+    return mask;
   endfunction
 
   // OPEN-GROUP TABLE
@@ -119,29 +125,18 @@ module zam_combiner_merge
     endcase
   end
 
-  // MERGE DECISION
+  // TABLE LOOKUP
+  // The merge decision and the merge ports come from zam_combiner.
   logic         [ZAM_OPEN_GROUPS-1:0] slot_hit;
   logic         [ZAM_OPEN_GROUPS-1:0] closing;
-  logic         [ZAM_OPEN_GROUPS-1:0] fields_match;
-  logic         [ZAM_OPEN_GROUPS-1:0] can_merge;
   logic                               merge;
   table_index_t                       hit_index;
   logic                               hit_found;
+  logic         [   ZAM_MEMBER_W-1:0] hit_next;
 
-  // The compare value is masked with the group's own size, which equals the
-  // append's size whenever the fields match. This keeps the size decode of the
-  // append off the merge path.
   for (genvar index = 0; index < ZAM_OPEN_GROUPS; index++) begin : g_match
     assign slot_hit[index] = open_q[index] && (open_slot_q[index] == append_slot_i);
     assign closing[index] = close_valid_i && close_last_i && (open_slot_q[index] == close_slot_i);
-    assign fields_match[index] =
-        (open_word_q[index] == append_req_i.word) &&
-        (open_offset_q[index] == append_req_i.byte_offset) &&
-        (open_size_q[index] == append_req_i.size) &&
-        (open_class_q[index] == append_req_i.op_class) &&
-        ((append_req_i.op_class != ZAM_CL_CMP) ||
-         (open_compare_q[index] == (append_req_i.compare & size_mask(open_size_q[index]))));
-    assign can_merge[index] = slot_hit[index] && !close_append_i && fields_match[index];
   end
 
   zam_find_first #(
@@ -152,14 +147,18 @@ module zam_combiner_merge
       .found_o(hit_found)
   );
 
-  // At most one open group per slot, so the slot hit alone selects the entry.
-  assign merge = append_valid_i && merge_enable_i && mergeable(
-      append_req_i.op_class
-  ) && !append_first_i && (|can_merge);
+  assign merge = merge_i;
+  assign hit_next = open_last_q[hit_index] + ZAM_MEMBER_W'(1);
 
-  assign merge_o = merge;
-  assign merge_group_o = open_group_q[hit_index];
-  assign merge_index_o = open_last_q[hit_index] + ZAM_MEMBER_W'(1);
+  assign open_o = open_q;
+  assign open_slot_o = open_slot_q;
+  assign open_group_o = open_group_q;
+  assign open_last_o = open_last_q;
+  assign open_word_o = open_word_q;
+  assign open_offset_o = open_offset_q;
+  assign open_size_o = open_size_q;
+  assign open_class_o = open_class_q;
+  assign open_compare_o = open_compare_q;
 
   // NEW GROUP ENTRY
   // A new mergeable group takes the entry of its slot's closing group, else a
@@ -228,7 +227,7 @@ module zam_combiner_merge
         if (new_onehot[index]) begin
           open_q[index] <= 1'b1;
         end else if (merge && slot_hit[index]) begin
-          open_q[index] <= merge_index_o != LAST_INDEX;
+          open_q[index] <= hit_next != LAST_INDEX;
         end else if (closing[index] || slot_close[index]) begin
           open_q[index] <= 1'b0;
         end
@@ -248,7 +247,7 @@ module zam_combiner_merge
         open_class_q[index]   <= append_req_i.op_class;
         open_compare_q[index] <= compare;
       end else if (merge && slot_hit[index]) begin
-        open_last_q[index] <= merge_index_o;
+        open_last_q[index] <= hit_next;
       end
     end
   end
@@ -306,7 +305,7 @@ module zam_combiner_merge
       fold_table_q       <= merge || open_new;
       fold_index_q       <= merge ? hit_index : new_index;
       fold_forward_q     <= merge && fold_valid_q && fold_table_q && (fold_index_q == hit_index);
-      fold_group_q       <= merge ? merge_group_o : append_req_i.entry;
+      fold_group_q       <= merge ? open_group_q[hit_index] : append_req_i.entry;
       fold_entry_q       <= append_req_i.entry;
       fold_class_q       <= append_req_i.op_class;
       fold_size_q        <= append_req_i.size;

@@ -1,5 +1,5 @@
 // Return value of one group member from the pass result and its stored prefix.
-module zam_combiner_split
+(* keep_hierarchy *) module zam_combiner_split
   import zam_pkg::*;
 (
     input logic clk_i,
