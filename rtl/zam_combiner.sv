@@ -13,21 +13,7 @@ module zam_combiner
           zam_free_if.sink      free
 );
 
-  // HELPERS
-  function automatic zam_value_t size_mask(zam_size_e size);
-    logic [15:0] bytes;
-    zam_value_t mask;
-    bytes = zam_size_bytes(size);
-    for (int index = 0; index < 16; index++) begin
-      mask[8*index+:8] = {8{bytes[index]}};
-    end
-    return mask;
-  endfunction
-
-  function automatic logic mergeable(zam_class_e op_class);
-    return (op_class != ZAM_CL_FP) && (op_class != ZAM_CL_WAIT);
-  endfunction
-
+  // OPEN GROUPS OF U_MERGE
   logic       [ZAM_OPEN_GROUPS-1:0]                     open;
   zam_slot_t  [ZAM_OPEN_GROUPS-1:0]                     open_slot;
   zam_entry_t [ZAM_OPEN_GROUPS-1:0]                     open_group;
@@ -75,15 +61,15 @@ module zam_combiner
         (open_size[index] == merge.append_req.size) &&
         (open_class[index] == merge.append_req.op_class);
     assign compare_match[index] =
-        !(|((merge.append_req.compare ^ open_compare[index]) & size_mask(open_size[index]))) &&
-        !(|(open_compare[index] & ~size_mask(open_size[index])));
+        !(|((merge.append_req.compare ^ open_compare[index]) & zam_size_mask(open_size[index]))) &&
+        !(|(open_compare[index] & ~zam_size_mask(open_size[index])));
     assign merge_hit[index] =
         slot_hit[index] && key_match[index] && (!append_compare || compare_match[index]);
   end
 
   // At most one open group per slot, so the slot hit alone selects the entry.
   assign merge.merge = merge.append_valid && ctrl_i.merge_enable &&
-      mergeable(merge.append_req.op_class) && !merge.append_first && !merge.close_append &&
+      zam_mergeable(merge.append_req.op_class) && !merge.append_first && !merge.close_append &&
       (|merge_hit);
 
   // MERGE GROUP AND INDEX

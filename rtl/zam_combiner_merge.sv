@@ -49,10 +49,6 @@
   typedef logic [TABLE_W-1:0] table_index_t;
 
   // HELPERS
-  function automatic logic mergeable(zam_class_e op_class);
-    return (op_class != ZAM_CL_FP) && (op_class != ZAM_CL_WAIT);
-  endfunction
-
   function automatic zam_word_t sign_extend(zam_word_t value, zam_size_e size);
     case (size)
       ZAM_SIZE_1: return {{56{value[7]}}, value[7:0]};
@@ -66,22 +62,12 @@
   // two halves, and WAIT carries requester IDs that do not follow the size.
   function automatic zam_value_t output_mask(zam_class_e op_class, zam_size_e size);
     zam_value_t mask;
-    mask = size_mask(size);
+    mask = zam_size_mask(size);
     case (op_class)
       ZAM_CL_LOGIC: return {mask[ZAM_WORD_W-1:0], mask[ZAM_WORD_W-1:0]};
       ZAM_CL_WAIT:  return '1;
       default:      return mask;
     endcase
-  endfunction
-
-  function automatic zam_value_t size_mask(zam_size_e size);
-    logic [15:0] bytes;
-    zam_value_t mask;
-    bytes = zam_size_bytes(size);
-    for (int index = 0; index < 16; index++) begin
-      mask[8*index+:8] = {8{bytes[index]}};
-    end
-    return mask;
   endfunction
 
   // OPEN-GROUP TABLE
@@ -103,7 +89,7 @@
   zam_value_t                                            compare;
 
   always_comb begin
-    operand_mask = size_mask(append_req_i.size);
+    operand_mask = zam_size_mask(append_req_i.size);
     compare = append_req_i.compare & operand_mask;
     case (append_req_i.op_class)
       ZAM_CL_LOGIC: begin
@@ -173,7 +159,7 @@
   logic         [ZAM_OPEN_GROUPS-1:0] new_onehot;
   logic         [ZAM_OPEN_GROUPS-1:0] slot_close;
 
-  assign open_new = append_valid_i && !merge && merge_enable_i && mergeable(append_req_i.op_class);
+  assign open_new = append_valid_i && !merge && merge_enable_i && zam_mergeable(append_req_i.op_class);
 
   for (genvar row = 0; row < ZAM_OPEN_GROUPS; row++) begin : g_oldest
     logic [ZAM_OPEN_GROUPS-1:0] beats;

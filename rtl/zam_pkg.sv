@@ -393,6 +393,22 @@ package zam_pkg;
     endcase
   endfunction
 
+  // Bit mask of an operand of the given size, right-aligned.
+  function automatic zam_value_t zam_size_mask(zam_size_e size);
+    logic [15:0] bytes;
+    zam_value_t mask;
+    bytes = zam_size_bytes(size);
+    for (int index = 0; index < 16; index++) begin
+      mask[8*index+:8] = {8{bytes[index]}};
+    end
+    return mask;
+  endfunction
+
+  // Classes that the combiner merges.
+  function automatic logic zam_mergeable(zam_class_e op_class);
+    return (op_class != ZAM_CL_FP) && (op_class != ZAM_CL_WAIT);
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
