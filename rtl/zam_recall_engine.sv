@@ -165,8 +165,13 @@ module zam_recall_engine
   assign wb_lookup_addr_o = lookup2_addr_q;
 
   // HELD SLOT OF THE LINE
+  // Every slot compares its own tag, so the directory reaches
+  // recall_block_next_o without passing a set mux.
   logic      [ZAM_SET_W-1:0] lookup_set;
   zam_tag_t                  lookup_tag;
+  logic      [ ZAM_SETS-1:0] lookup_set_hot;
+  logic      [ZAM_SLOTS-1:0] slot_holds_line;
+  logic      [ZAM_SLOTS-1:0] slot_first_held;  // lowest held way of each set
   logic      [ ZAM_WAYS-1:0] held_way;
   logic      [ZAM_WAY_W-1:0] held_index;
   logic                      held_found;
@@ -175,14 +180,26 @@ module zam_recall_engine
 
   assign lookup_set = zam_set_of(lookup2_addr_q);
   assign lookup_tag = zam_tag_of(lookup2_addr_q);
+  assign lookup_set_hot = ZAM_SETS'(1) << lookup_set;
+
+  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot_tag
+    zam_slot_state_e state;
+    assign state = dir.state[slot];
+    assign slot_holds_line[slot] = (dir.tag[slot] == lookup_tag) && ((state == ZAM_SLOT_VALID)
+        || (state == ZAM_SLOT_DRAINING) || ((state == ZAM_SLOT_FILLING) && first_pass_owed_i[slot]));
+  end
+
+  for (genvar set = 0; set < ZAM_SETS; set++) begin : g_set_first
+    zam_prio_arb #(
+        .N(ZAM_WAYS)
+    ) u_held_first (
+        .req_i  (slot_holds_line[set*ZAM_WAYS+:ZAM_WAYS]),
+        .grant_o(slot_first_held[set*ZAM_WAYS+:ZAM_WAYS])
+    );
+  end
 
   for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_way
-    zam_slot_t       slot;
-    zam_slot_state_e state;
-    assign slot = {lookup_set, ZAM_WAY_W'(way)};
-    assign state = dir.state[slot];
-    assign held_way[way] = (dir.tag[slot] == lookup_tag) && ((state == ZAM_SLOT_VALID)
-        || (state == ZAM_SLOT_DRAINING) || ((state == ZAM_SLOT_FILLING) && first_pass_owed_i[slot]));
+    assign held_way[way] = slot_holds_line[{lookup_set, ZAM_WAY_W'(way)}];
   end
 
   zam_find_first #(
@@ -197,17 +214,20 @@ module zam_recall_engine
   assign lookup_ack = ack_seen_q[lookup2_entry_q] || ack_now[lookup2_entry_q];
 
   // DRAIN
-  logic   [ZAM_RECALLS-1:0] slot_quiet;
+  logic   [  ZAM_SLOTS-1:0] slot_quiet;
   logic   [ZAM_RECALLS-1:0] drain_ready;
   entry_t                   drain_index;
   logic                     drain_found;
 
-  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_drain
-    zam_slot_t slot;
-    assign slot = slot_q[entry];
-    assign slot_quiet[entry] = (dir.state[slot] == ZAM_SLOT_VALID) && !first_pass_owed_i[slot]
+  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_quiet
+    assign slot_quiet[slot] = (dir.state[slot] == ZAM_SLOT_VALID) && !first_pass_owed_i[slot]
         && inflight_zero_i[slot];
-    assign drain_ready[entry] = (state_q[entry] == BLOCK) && slot_quiet[entry];
+  end
+
+  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_drain
+    logic [ZAM_SLOTS-1:0] pick;
+    assign pick = (state_q[entry] == BLOCK) ? ZAM_SLOTS'(1) << slot_q[entry] : '0;
+    assign drain_ready[entry] = |(slot_quiet & pick);
   end
 
   zam_find_first #(
@@ -537,40 +557,42 @@ module zam_recall_engine
   end
 
   // ISSUE BLOCK PER SLOT
-  // The tracker registers the block of the next cycle. It is built from the
-  // entry flops and the lookup result instead of state_d, which keeps the
-  // table hit and the write-back ready a few gates from the port.
-  logic [ZAM_RECALLS-1:0] block_kept;
-  logic                   block_taken;
-  logic [   ZAM_WAYS-1:0] held_first;
+  // The tracker registers the block of the next cycle. The entry terms are
+  // gathered per slot from flops, and the table hit, the write-back ready and
+  // the held slot of the lookup join them at the last gate.
+  logic [ZAM_RECALLS-1:0]                block_stays;  // whatever the write-back port does
+  logic [ZAM_RECALLS-1:0]                block_offered;  // kept unless handed off now
+  logic [ZAM_RECALLS-1:0][ZAM_SLOTS-1:0] slot_hot;
+  logic [  ZAM_SLOTS-1:0]                slot_kept;
+  logic [  ZAM_SLOTS-1:0]                slot_offered;
+  logic                                  lookup_live;
+  logic [   ZAM_SETS-1:0]                set_taken;
 
-  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_block_kept
-    assign block_kept[entry] = (state_q[entry] inside {BLOCK, READ}) || ((state_q[entry] == WRITE)
-        && !(handoff && (write_entry == ENTRY_W'(entry))));
+  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_block_stays
+    assign block_stays[entry] = (state_q[entry] inside {BLOCK, READ})
+        || ((state_q[entry] == WRITE) && (write_entry != ENTRY_W'(entry)));
+    assign block_offered[entry] = (state_q[entry] == WRITE) && (write_entry == ENTRY_W'(entry));
   end
 
-  assign block_taken = lookup2_valid_q && (state_q[lookup2_entry_q] == LOOKUP) && !wb_table_hit_i;
-
-  // Lowest held way, as u_held picks it, kept one-hot for the slot decode.
-  zam_prio_arb #(
-      .N(ZAM_WAYS)
-  ) u_held_first (
-      .req_i  (held_way),
-      .grant_o(held_first)
-  );
+  for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_slot_hot
+    assign slot_hot[entry] = ZAM_SLOTS'(1) << slot_q[entry];
+  end
 
   always_comb begin
-    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
-      zam_slot_t index;
-      index = ZAM_SLOT_W'(slot);
-      recall_block_next_o[slot] = block_taken && (lookup_set == index[ZAM_SLOT_W-1:ZAM_WAY_W])
-          && held_first[index[ZAM_WAY_W-1:0]];
-      for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
-        if (block_kept[entry] && (slot_q[entry] == index)) begin
-          recall_block_next_o[slot] = 1'b1;
-        end
-      end
+    slot_kept = '0;
+    slot_offered = '0;
+    for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+      slot_kept |= block_stays[entry] ? slot_hot[entry] : '0;
+      slot_offered |= block_offered[entry] ? slot_hot[entry] : '0;
     end
+  end
+
+  assign lookup_live = lookup2_valid_q && (state_q[lookup2_entry_q] == LOOKUP);
+  assign set_taken   = (lookup_live && !wb_table_hit_i) ? lookup_set_hot : '0;
+
+  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_block_next
+    assign recall_block_next_o[slot] = slot_kept[slot] || (slot_offered[slot] && !handoff)
+        || (set_taken[slot/ZAM_WAYS] && slot_first_held[slot]);
   end
 
 endmodule
