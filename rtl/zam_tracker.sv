@@ -63,10 +63,7 @@ module zam_tracker
   zam_entry_t                   look_group;
   zam_entry_t                   refill_group;
   zam_entry_t                   entry_read_group;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Observed by the bound checker only.
   logic         [ZAM_SLOTS-1:0] issue_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   zam_members_t                 look_members;
   logic                         look_fp;
   logic                         look_next_last;
@@ -77,6 +74,7 @@ module zam_tracker
   logic                         append_ready;
   logic         [ZAM_SLOTS-1:0] issue_busy;
   logic                         refill_read;
+  logic                         refill_read_copy;
   zam_slot_t                    refill_slot;
   entry_row_t                   write_row;
   entry_row_t                   read_row;
@@ -121,13 +119,24 @@ module zam_tracker
 
   assign step = rst_ni && second_valid_q && (second_hit_q ? !release_clash : victim.grant);
   assign advance = !second_valid_q || step;
-  assign chain.ready = rst_ni && advance;
   assign step_slot = second_hit_q ? second_slot_q : victim.slot;
 
   assign dir.alloc_valid = victim.req_valid && victim.grant;
   assign dir.alloc_slot = victim.slot;
   assign dir.alloc_line_addr = second_req_q.line_addr;
 
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      second_req_q  <= chain.req;
+      second_slot_q <= first_slot;
+    end
+  end
+
+  // The advance ports are computed from their own copies of the A2 valid and
+  // hit flops. Shared with step, they sat at the end of the enable tree of
+  // the A2 and A3 data flops, some 700 loads. Every flop of a pair is kept,
+  // or synthesis merges the pair into one flop.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       second_valid_q <= 1'b0;
@@ -136,15 +145,44 @@ module zam_tracker
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      second_req_q  <= chain.req;
-      second_hit_q  <= first_hit;
-      second_slot_q <= first_slot;
+      second_hit_q <= first_hit;
     end else if (release_clash) begin
       second_hit_q <= 1'b0;
     end
   end
+
+  // ADVANCE PORTS
+  logic second_valid_copy_q;
+  logic second_hit_copy_q;
+  logic port_release_clash;
+  logic port_advance;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      second_valid_copy_q <= 1'b0;
+    end else if (advance) begin
+      second_valid_copy_q <= chain.valid;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      second_hit_copy_q <= first_hit;
+    end else if (release_clash) begin
+      second_hit_copy_q <= 1'b0;
+    end
+  end
+
+  assign port_release_clash = residency.release_valid && !residency.release_refill &&
+      (residency.release_slot == second_slot_q);
+  assign port_advance = !second_valid_copy_q ||
+      (rst_ni && (second_hit_copy_q ? !port_release_clash : victim.grant));
+  assign chain.ready = rst_ni && port_advance;
 
   // APPEND STAGE A3
   // The op links from flops one cycle after its slot is known, so the victim
@@ -158,6 +196,7 @@ module zam_tracker
   zam_slot_t                    link_slot;
   logic         [ZAM_SLOTS-1:0] link_pending;  // slot of the op in A3
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       link_valid_q <= 1'b0;
@@ -177,7 +216,23 @@ module zam_tracker
     end
   end
 
+  // The combiner append and the op count take their own copy of the A3 valid
+  // flop, away from the fanout of link into the chains and the entry RAM. Both
+  // flops are kept, as above.
+  logic link_valid_copy_q;
+  logic port_link;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_valid_copy_q <= 1'b0;
+    end else begin
+      link_valid_copy_q <= step;
+    end
+  end
+
   assign link = rst_ni && link_valid_q;
+  assign port_link = rst_ni && link_valid_copy_q;
   assign link_slot = link_slot_q;
   assign link_pending = {ZAM_SLOTS{link_valid_q}} & link_slot_onehot_q;
 
@@ -188,12 +243,12 @@ module zam_tracker
   assign victim.look_hold_set = zam_set_of(second_req_q.line_addr);
   assign victim.look_next_valid = rst_ni && chain.valid;
   assign victim.look_next_set = zam_set_of(chain.req.line_addr);
-  assign victim.advance = advance;
+  assign victim.advance = port_advance;
   assign victim.append_valid = rst_ni && second_valid_q && second_hit_q;
   assign victim.append_slot = second_slot_q;
 
   // MERGE DECISION
-  assign merge.append_valid = link;
+  assign merge.append_valid = port_link;
   assign merge.append_req = link_req_q;
   assign merge.append_slot = link_slot;
   assign merge.append_first = !link_hit_q || !chain_valid[link_slot_q];
@@ -290,15 +345,21 @@ module zam_tracker
   // lookup through the encoded slot would follow the pick and not fit the cycle.
   assign look_slot = refill_read ? refill_slot : issue_slot;
   assign refill_group = chain_head[refill_slot];
-  assign look_group = refill_read ? refill_group : issue_group;
+  assign look_group = refill_read_copy ? refill_group : issue_group;
+
+  // The combiner ports gate the grant again with the refill read copy, as the
+  // issue valid net also loads every pop, pass and pointer flop.
+  logic port_issue;
+
+  assign port_issue = rst_ni && !pass.bubble && !refill_read_copy && |issue_grant;
 
   // The open group of a slot is its tail, so it closes when the issued head is the tail.
-  assign merge.close_valid = issue_valid;
+  assign merge.close_valid = port_issue;
   assign merge.close_slot = issue_slot;
   assign merge.close_last = issue_last;
   assign merge.close_append = append_ready;
   assign merge.close_group = look_group;
-  assign merge.read_valid = issue_valid;
+  assign merge.read_valid = port_issue;
   assign merge.read_group = look_group;
 
   // ENTRY RAM
@@ -404,9 +465,40 @@ module zam_tracker
     end
   end
 
-  assign victim.free_valid = pass.retire_valid && !younger_pass
-      && !chain_valid[pass.retire_slot] && !first_pass_owed_o[pass.retire_slot]
-      && !link_pending[pass.retire_slot];
+  // The slot flags are combined before the late retire slot selects them
+  // through its own decode of the two slot fields and an OR tree. The full
+  // decode is shared with the issue counters and lies behind their buffers.
+  // The tree levels are kept as wires, because abc sees no port delay and
+  // otherwise maps the 128 terms to a chain.
+  localparam int unsigned RETIRE_LEAVES = ZAM_SLOTS / 8;
+  localparam int unsigned RETIRE_BRANCHES = RETIRE_LEAVES / 4;
+
+  logic [      ZAM_SLOTS-1:0] slot_idle;  // no chain, owed first pass or op in A3
+  logic [                7:0] retire_low;
+  logic [  RETIRE_LEAVES-1:0] retire_high;
+  (* keep *)
+  logic [  RETIRE_LEAVES-1:0] retire_leaf;  // idle slot selected among 8
+  (* keep *)
+  logic [RETIRE_BRANCHES-1:0] retire_branch;  // idle slot selected among 32
+
+  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot_idle
+    assign slot_idle[slot] = !chain_valid[slot] && !first_pass_owed_o[slot] && !link_pending[slot];
+  end
+
+  for (genvar low = 0; low < 8; low++) begin : g_retire_low
+    assign retire_low[low] = pass.retire_slot[2:0] == 3'(low);
+  end
+
+  for (genvar leaf = 0; leaf < RETIRE_LEAVES; leaf++) begin : g_retire_leaf
+    assign retire_high[leaf] = pass.retire_slot[ZAM_SLOT_W-1:3] == (ZAM_SLOT_W - 3)'(leaf);
+    assign retire_leaf[leaf] = retire_high[leaf] && |(retire_low & slot_idle[8*leaf+:8]);
+  end
+
+  for (genvar branch = 0; branch < RETIRE_BRANCHES; branch++) begin : g_retire_branch
+    assign retire_branch[branch] = |retire_leaf[4*branch+:4];
+  end
+
+  assign victim.free_valid = pass.retire_valid && !younger_pass && |retire_branch;
   assign victim.free_slot = pass.retire_slot;
 
   // REFILL
@@ -417,6 +509,7 @@ module zam_tracker
       .release_slot_i  (residency.release_slot),
       .release_refill_i(residency.release_refill),
       .read_o          (refill_read),
+      .read_copy_o     (refill_read_copy),
       .read_slot_o     (refill_slot),
       .read_line_addr_i(read_row.line_addr),
       .req_valid_o     (refill_req_valid_o),
@@ -426,7 +519,7 @@ module zam_tracker
   );
 
   // PERFORMANCE EVENTS
-  assign perf_ops_o = link;
+  assign perf_ops_o = port_link;
   assign perf_passes_o = pass.valid;
   assign perf_merged_o = merge.merge;
   assign perf_set_full_hold_o = victim.req_valid && !victim.grant;

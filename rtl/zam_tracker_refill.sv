@@ -12,6 +12,7 @@ module zam_tracker_refill
 
     // LINE ADDRESS READ FROM THE ENTRY RAM OF THE CHAIN HEAD
     output logic           read_o,
+    output logic           read_copy_o,  // read_o from a flop of its own
     output zam_slot_t      read_slot_o,
     input  zam_line_addr_t read_line_addr_i,
 
@@ -83,7 +84,23 @@ module zam_tracker_refill
     end
   end
 
+  // COPY OF THE READ STATE
+  // The combiner ports of the tracker select with this copy, which stays off
+  // the fanout of read_o into the chain lookup and the issue gate. Keep it,
+  // or synthesis merges it with a one-hot state bit.
+  logic read_copy_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_copy_q <= 1'b0;
+    end else begin
+      read_copy_q <= (state_q == IDLE) && first_found;
+    end
+  end
+
   assign read_o = rst_ni && (state_q == READ);
+  assign read_copy_o = rst_ni && read_copy_q;
   assign read_slot_o = slot_q;
   assign req_valid_o = rst_ni && (state_q == REQUEST);
   assign req_slot_o = slot_q;
