@@ -46,16 +46,6 @@ module zam_tracker
 
   localparam int unsigned ROW_W = $bits(entry_row_t);
 
-  function automatic zam_value_t size_mask(zam_size_e size);
-    logic [15:0] bytes;
-    zam_value_t mask;
-    bytes = zam_size_bytes(size);
-    for (int index = 0; index < 16; index++) begin
-      mask[8*index+:8] = {8{bytes[index]}};
-    end
-    return mask;
-  endfunction
-
   logic         [ZAM_SLOTS-1:0] chain_valid;
   zam_entry_t   [ZAM_SLOTS-1:0] chain_head;
   logic         [ZAM_SLOTS-1:0] chain_single;
@@ -371,7 +361,7 @@ module zam_tracker
     write_row.op_class    = link_req_q.op_class;
     write_row.fp_op       = link_req_q.fp_op;
     write_row.fp_fmt      = link_req_q.fp_fmt;
-    write_row.compare     = link_req_q.compare & size_mask(link_req_q.size);
+    write_row.compare     = link_req_q.compare & zam_size_mask(link_req_q.size);
   end
 
   // The RAM address leaves look_group only in cycles without a read, which
