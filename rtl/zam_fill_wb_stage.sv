@@ -81,12 +81,8 @@ module zam_fill_wb_stage
   logic [INDEX_W-1:0] alloc_entry;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_request;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] forced_request;
+  logic [ZAM_WORDS-1:0][BUFFERS-1:0] age_request;
   logic [BUFFERS-1:0] forced;
-  logic [ZAM_WORDS-1:0] forced_any;
-  logic [ZAM_WORDS-1:0][BUFFERS-1:0] forced_grant;
-  logic [ZAM_WORDS-1:0][BUFFERS-1:0] plain_grant;
-  logic [ZAM_WORDS-1:0][BUFFER_W-1:0] forced_index;
-  logic [ZAM_WORDS-1:0][BUFFER_W-1:0] plain_index;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_grant;
   logic [ZAM_WORDS-1:0][BUFFER_W-1:0] bank_index;
   logic [ZAM_WORDS-1:0] bank_read;
@@ -132,59 +128,40 @@ module zam_fill_wb_stage
       assign forced_request[bank][index] = bank_request[bank][index] & forced[index];
     end
 
-    assign forced_any[bank] = |forced_request[bank];
+    assign age_request[bank] = (|forced_request[bank]) ? forced_request[bank] : bank_request[bank];
+
     assign read_valid_o[bank] = rst_ni & (|bank_request[bank]);
     assign bank_read[bank] = read_valid_o[bank] & read_ready_i[bank];
   end
 
   // Oldest readout first, so victim lines leave staging in order unless a
-  // recall forces one ahead. Forced and plain requests have ports of their
-  // own and the force picks one of the two grants afterwards, because a
-  // request mux in front of the age matrix put the matrix behind the late
-  // recall slot compare.
+  // recall forces one ahead.
   zam_fill_age #(
       .N     (BUFFERS),
-      .PORTS (2 * ZAM_WORDS),
+      .PORTS (ZAM_WORDS),
       .ALLOCS(1)
   ) u_age (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_valid_i(alloc),
       .alloc_index_i(alloc_index),
-      .request_i    ({forced_request, bank_request}),
-      .grant_o      ({forced_grant, plain_grant}),
-      .grant_index_o({forced_index, plain_index})
+      .request_i    (age_request),
+      .grant_o      (bank_grant),
+      .grant_index_o(bank_index)
   );
 
-  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_grant
-    assign bank_grant[bank] = forced_any[bank] ? forced_grant[bank] : plain_grant[bank];
-    assign bank_index[bank] = forced_any[bank] ? forced_index[bank] : plain_index[bank];
-  end
-
-  // Slot and line address are picked with the one-hot grants, which keeps the
+  // Slot and line address are picked with the one-hot grant, which keeps the
   // index encoder of the age matrix off the path from the recall force.
   always_comb begin
-    logic [ZAM_WORDS-1:0][ZAM_SLOT_W-1:0] forced_slot;
-    logic [ZAM_WORDS-1:0][ZAM_SLOT_W-1:0] plain_slot;
-    logic [ZAM_WORDS-1:0][ZAM_LINE_ADDR_W-1:0] forced_line;
-    logic [ZAM_WORDS-1:0][ZAM_LINE_ADDR_W-1:0] plain_line;
-    forced_slot = '0;
-    plain_slot = '0;
-    forced_line = '0;
-    plain_line = '0;
+    read_slot_o = '0;
+    read_line_addr_o = '0;
     for (int bank = 0; bank < ZAM_WORDS; bank++) begin
       for (int index = 0; index < BUFFERS; index++) begin
-        if (forced_grant[bank][index]) begin
-          forced_slot[bank] = forced_slot[bank] | slot_q[index];
-          forced_line[bank] = forced_line[bank] | line_addr_q[index];
-        end
-        if (plain_grant[bank][index]) begin
-          plain_slot[bank] = plain_slot[bank] | slot_q[index];
-          plain_line[bank] = plain_line[bank] | line_addr_q[index];
+        if (bank_grant[bank][index]) begin
+          read_slot_o[bank] = read_slot_o[bank] | slot_q[index];
+          read_line_addr_o[bank] = read_line_addr_o[bank] | line_addr_q[index];
         end
       end
-      read_slot_o[bank] = forced_any[bank] ? forced_slot[bank] : plain_slot[bank];
-      read_line_addr_o[bank] = forced_any[bank] ? forced_line[bank] : plain_line[bank];
     end
   end
 
