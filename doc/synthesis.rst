@@ -192,16 +192,17 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
-``zam_tracker``                         39,573  324.3        324.3        613.2        565.4        728.3
-``zam_lb_directory``                    32,162  125.0        125.0        754.7        840.5        1,466.2
-``zam_recall_engine``                   31,493  216.4        216.4        823.0        648.5        1,297.1
+``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
+``zam_lb_directory``                    32,257  179.0        179.0        745.5        890.3        1,467.7
+``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      25,190  275.9        275.9        755.0        684.1        1,327.7
+``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
-``zam_combiner``                        24,620  178.1        178.1        601.1        751.0        1,099.2
-``zam_fill_stage`` (16-bit words)       23,600  280.8        280.8        698.3        613.8        1,298.3
 ``zam_fill_mshr``                       23,290  394.3        394.3        779.6        1,170.4      897.4
 ``zam_fill_wb_stage``                   21,396  152.7        152.7        820.2        746.3        1,412.3
+``zam_combiner``                        23,054  363.1        363.1        631.3        981.7        1,176.3
 ``zam_fill_wb_lanes``                   17,237  312.8        312.8        776.7        927.5        1,373.0
+``zam_fill_stage`` (four 64-bit)        14,177  456.8        456.8        945.5        977.2        1,453.9
 ``zam_lb_bank_sched``                   9,775   435.6        435.6        1,090.7      1,269.1      1,763.4
 ``zam_fp_alu``                          6,613   316.2        n/a          n/a          n/a          n/a
 ``zam_lb_bank_array``                   5,118   619.0        none         1,125.1      619.0        none
@@ -210,13 +211,20 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fp_alu`` 196.1 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` went from 152.7 ps to -1.0 ps (Units without a pass). Three units have less than 200 ps:
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` went from 152.7 ps to -1.0 ps and ``zam_tracker`` from 324.3 ps to -3.2 ps, before the tracker's port flops (Units without a pass).
 
-- ``zam_lb_directory`` (125.0 ps, the tag bits of ``lookup_line_addr_i`` to ``lookup_slot_o``, 14 levels). The lookup compares the tag with the tag and state of all 128 slots and then selects the eight match bits of the set, so the set bits drive one select per way.
-- ``zam_fill_wb_stage`` (152.7 ps, ``force_slot_i`` to ``read_line_addr_o``, 14 levels). The forced slot is compared with every buffer, forced requests replace the others in the age matrix, and the one-hot grant selects the line address.
-- ``zam_combiner`` (178.1 ps, the compare value of ``merge.append_req`` to ``merge.merge``, 14 levels). An open group keeps its compare value masked with its own size, and a merge needs equal sizes, so ``u_merge`` masks the append's compare value with the size decoded from each group's ``open_size_q`` and keeps the size decode off the port path.
+Port paths
+----------
 
-Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``) proves ``zam_combiner_merge`` equivalent to the form that masks with the append's own size, and ``zam_lb_directory`` equivalent to the form that selects the set's ways before the tag compare. All 4,876 and 12,526 ``$equiv`` cells were proven, one for each bit of every output and of every signal of the same name in both, registers included. The proofs are two-valued. With ``-undef`` the eight ``fields_match`` bits of the combiner stay unproven, because ``open_size_q`` has no reset and the unknown size of a group that is not open reaches its compare term, which ``merge`` gates with the reset ``open_q``.
+abc is given the clock period but not the port delays, so it maps a path from an input to an output for area when the unit has longer paths between registers, and a unit run then shows a port path that layout has to repair. The units below were restructured so that their late inputs meet the logic as late as possible. None of these changes moves a port, a register stage or a cycle:
+
+- ``zam_tracker``. ``victim.advance`` and ``chain.ready`` followed the A2 advance signal, which also enables some 700 data flops of A2 and A3, to the end of its buffer tree (324.3 ps, and -3.2 ps in layout). They now come from their own copies of the A2 valid and hit flops, and the combiner append, read and close ports and ``perf_ops_o`` from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets (360.3 ps, against 283.9 ps for a plain decode).
+- ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module (178.1 to 363.1 ps). The flat and hierarchical netlists keep the two modules.
+- ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs no longer pass a set select before ``recall_block_next_o`` and the drain pick (235.4 to 294.5 ps in the same flow).
+- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The lookup is unchanged and is now the worst path: each tag bit drives 128 comparators.
+- ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
+
+Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory, 5,056 for the recall engine, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and their scripts are not in the tree. Each change passed the unit test of its unit, the top-level tests and the mutant rows of its unit before it was merged.
 
 Forwarding loop and prefix adds
 -------------------------------
@@ -287,13 +295,16 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL. All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, at most two layouts at a time on eight cores.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit, except ``fill_stage_wide`` (below). All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, at most two layouts at a time on eight cores.
 
 =======================  ======  ========  ==========  ========  =======  ========  =======
 Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =======================  ======  ========  ==========  ========  =======  ========  =======
 ``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
 ``lb_rmw``               70,122  0         0           144.4     50.3     541.6     17.1
+``fill_mshr``            68,629  0         0           134.7     94.5     459.4     41.7
+``fill_stage``           59,363  0         0           220.4     85.7     560.8     37.8
+``fill_wb_lanes``        56,409  0         0           58.2      99.9     542.0     43.4
 ``zam_response``         45,913  0         0           463.3     72.2     663.9     19.5
 ``fill_stage_wide``      36,999  0         0           332.9     87.4     603.8     38.6
 ``zam_lb_bank_sched``    35,369  0         0           133.6     78.0     504.6     34.7
@@ -309,12 +320,12 @@ Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup 
 
 Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. Three units have less setup slack at WC with the current SDC than with the previous one: ``zam_fp_alu`` 44.0 ps against 120.1 ps, from ``fmt_i`` into its first stage, ``zam_barrier`` 51.9 ps against 234.2 ps, from ``ctrl_i`` into ``out_barrier_q``, and ``zam_watch_table`` 108.6 ps against 116.1 ps. Their inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
-With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage_wide`` is ``zam_fill_stage`` with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out.
+With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage`` is ``zam_fill_stage`` with 16 buffers of 16-bit words, and ``fill_stage_wide`` the same module with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out. The ``fill_stage_wide`` run is of the staging RTL before its room and wait flags were restructured (Port paths), and unit synthesis gives the shipped form 456.8 ps against 439.6 ps before. The detailed routes of ``fill_mshr`` and ``fill_wb_lanes`` took 81 and 76 minutes and peaked at 9.4 and 7.9 GB, beside unit syntheses and test builds.
 
 Units without a pass
 --------------------
 
-Ten units have no passing layout, so ``make pnr`` on the whole list fails. The table gives the runs with the current SDC. A run that was stopped counts as not run.
+Seven units have no passing layout, so ``make pnr`` on the whole list fails. The table gives the runs with the current SDC. A run that was stopped counts as not run.
 
 .. list-table::
    :header-rows: 1
@@ -324,21 +335,21 @@ Ten units have no passing layout, so ``make pnr`` on the whole list fails. The t
      - Result
      - Path or reason
    * - ``fill_wb_stage``
-     - 72,660 cells, every net routed, no DRC, setup -1.0 ps at WC, hold 55.5 ps at WC, setup 431.8 ps and hold 21.3 ps at BC
+     - 72,660 cells, every net routed, no DRC, setup -1.0 ps at WC, hold 55.5 ps at WC, setup 431.8 ps and hold 21.3 ps at BC, on the shipped RTL. A second attempt, with separate ports of the age matrix for forced and plain requests, gave 259.1 ps in unit synthesis against 152.7 ps but -14.0 ps in layout (80,493 cells), on ``force_slot_i`` to ``read_line_addr_o``, where the late select between the two grants drives the address select of every bank. That form was not kept.
      - ``force_slot_i`` to ``read_line_addr_o``, an input-to-output path of 40 % of the cycle
    * - ``fill_table``
-     - 62,207 cells, every net routed, no DRC, setup -16.1 ps at WC, hold 91.9 ps at WC, setup 420.1 ps and hold 40.3 ps at BC, with the uniform port delays. A second run with the port budget was stopped in the detailed router, at 9.2 GB beside the tracker's 13.8 GB, to keep the machine out of memory.
+     - 62,207 cells, every net routed, no DRC, setup -16.1 ps at WC, hold 91.9 ps at WC, setup 420.1 ps and hold 40.3 ps at BC, with the uniform port delays. A second run with the port budget was stopped in the detailed router for memory and counts as not run.
      - ``commit_line_addr_i`` to ``commit_blocked_o``, an input-to-output path of 40 % of the cycle
    * - ``zam_tracker``
-     - 100,867 cells, every net routed, no DRC, setup -3.2 ps at WC, hold 60.7 ps at WC, setup 443.8 ps and hold 20.2 ps at BC, on the shipped RTL
-     - ``residency.release_slot`` to ``victim.advance``, an input-to-output path of 40 % of the cycle
-   * - ``zam_recall_engine``, ``zam_combiner``, ``lb_directory``, ``fill_stage``, ``fill_mshr``, ``fill_victim``, ``fill_wb_lanes``
+     - 100,867 cells, every net routed, no DRC, setup -3.2 ps at WC, hold 60.7 ps at WC, setup 443.8 ps and hold 20.2 ps at BC, on the RTL before its port flops (Port paths). The shipped RTL has not been laid out.
+     - ``residency.release_slot`` to ``victim.advance``, an input-to-output path of 40 % of the cycle, which unit synthesis now gives 560.6 ps
+   * - ``zam_recall_engine``, ``zam_combiner``, ``lb_directory``, ``fill_victim``
      - none with the current SDC
-     - Not run. A detailed route of these units takes 20 to 60 minutes and peaks at 6 to 10.4 GB, so two run at a time, and the time ran out.
+     - Not run. A detailed route took 76 to 81 minutes beside other work and peaks at 8 to 14 GB, so two run at a time, and the time ran out.
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``, about 1,640 ps of logic after an input delay of 666.6 ps. That run led to the tracker's own flops (Architecture, section Issue), after which unit synthesis gives 613.2 ps on input-to-register paths against 202.0 ps before.
 
-``zam_tracker``, ``fill_table`` and ``fill_wb_stage`` miss on paths from an input to an output, by 3.2 ps, 16.1 ps and 1.0 ps. In ``make synth-hier`` of commit ``fb218f6`` the tracker's pairs from ``residency.release_slot`` to ``victim.advance`` have 768.5 to 779.3 ps inside the tracker (Port budgets), less than the uniform 838.8 ps, so a budget would narrow that path and the tracker must shorten it. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
+``zam_tracker``, ``fill_table`` and ``fill_wb_stage`` missed on paths from an input to an output, by 3.2 ps, 16.1 ps and 1.0 ps. In ``make synth-hier`` of commit ``fb218f6`` the tracker's pairs from ``residency.release_slot`` to ``victim.advance`` have 768.5 to 779.3 ps inside the tracker (Port budgets), less than the uniform 838.8 ps, so a budget would narrow that path and the tracker must shorten it. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
 
 Whole block, placed
 -------------------
