@@ -139,7 +139,7 @@ The two units are those whose misses in layout were paths from an input to an ou
 Whole block
 ===========
 
-The flat run (``make synth``) is the measure for the whole of ``zam_top``. The run below is of the RTL before the tracker kept its own copies of the line-valid state and the recall block (Architecture, section Issue), and it has not been repeated on the shipped RTL. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
+The flat run (``make synth``) is the measure for the whole of ``zam_top``. The run below is of the RTL before the tracker kept its own copies of the line-valid state and the recall block (Architecture, section Issue), and its per-path figures below are of that run. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
 
 ======================================  ========
 Figure                                  Value
@@ -158,6 +158,8 @@ Worst slack, input to output (ps)       433.6
 ======================================  ========
 
 The block meets 450 MHz at WC before placement. The worst paths run from the fill lane tag input ``lrd1_tag_i`` into the directory's poison bits (314.2 ps, 24 levels). Between registers the worst run from the victim stage's snapshot through the directory allocation into the poison and pLRU bits (376.6 and 429.2 ps, 35 and 36 levels), inside the RMW pipeline into the FP ALU (386.2 ps), and from the directory state through the tracker's issue pick into its ready flops and the chain head (400.9 and 429.5 ps, 35 and 34 levels). The combinational cells of a flat netlist lose their unit names, so the report places no cell in a unit.
+
+A flat run of the shipped RTL (``make synth``) meets the clock with 309.0 ps worst setup slack at WC and no failing endpoint (382,154 cells, 49,830 flops, 57,536.2 um2). By path class its worst slacks are 461.5 ps from an input to an output, 328.5 ps from an input to a register, 1,015.7 ps from a register to an output and 309.0 ps between registers. A hierarchical run of the same RTL (``make synth-hier``) gives 233.1 ps (408,780 cells, 50,286 flops, 60,408.8 um2; ``u_tracker`` 39,809 cells, ``u_recall_engine`` 26,759, ``u_combiner`` 23,204, ``u_line_buffer`` 81,582 and ``u_fill_engine`` 172,821). The per-path and per-unit tables of this section are of the earlier runs. The netlists of the shipped runs were not kept, so the budgets, the placed run and the gate-level checks have not been run from them.
 
 abc maps the long paths (35 to 45 levels) from the directory and the victim stage differently from run to run. Between flat runs of nearly equal RTL their slack has moved by more than 100 ps, so the margin of one run is no bound for a small RTL change. These margins are before placement, and the placed run of the block fails on the same paths (Whole block, placed).
 
@@ -454,8 +456,8 @@ No other top-level test has run on a netlist of the shipped RTL.
 Not run
 =======
 
-- ``make synth``, ``make synth-hier``, ``make place`` and the gate-level checks on the shipped RTL. Their runs above are of the RTL before the tracker's own flops and the reset copies, and no timing repair, clock tree or route of the whole block has been run.
-- ``make budgets`` on the shipped RTL. The budget files come from ``make synth-hier`` of commit ``fb218f6``, and the generator refuses a netlist whose RTL differs from the tree's, so it must run again after ``make synth-hier``. The RTL of the combiner and the fill table is unchanged since then.
+- ``make place`` and the gate-level checks on the shipped RTL. Their runs above are of the RTL before the tracker's own flops and the reset copies, and no timing repair, clock tree or route of the whole block has been run. ``make synth`` and ``make synth-hier`` of the shipped RTL gave the totals under Whole block, and their per-path tables were not taken.
+- ``make budgets`` on the shipped RTL. The budget files come from ``make synth-hier`` of commit ``fb218f6``, and the generator refuses a netlist whose RTL differs from the tree's, so it must run again after ``make synth-hier``. The fill table's RTL is unchanged since then. The combiner's is not (its merge decision moved next to the merge ports, Port paths), so its budget file must be made again before its layout.
 - Layouts with the current SDC of the seven units that Units without a pass lists as not run, and the layout of ``fill_table`` with its port budget.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.

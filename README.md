@@ -50,7 +50,7 @@ The documents are in `doc`: the specification (Zagarolo-AMU interface), the desi
 
 ## Status
 
-Every unit of the block is in the RTL and runs at the top level. The block is not released. The placed run of the whole block fails setup, the unit layouts are not complete, and the flat synthesis, the placed run and the gate-level checks have not been repeated on the shipped RTL (Known issues).
+Every unit of the block is in the RTL and runs at the top level. The block is not released. The placed run of the whole block fails setup, the unit layouts are not complete, and the placed run and the gate-level checks have not been repeated on the shipped RTL (Known issues).
 
 | Unit | RTL | Own test |
 |---|---|---|
@@ -104,13 +104,13 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall, acceptance to last write-back beat | 48 cycles | 16 at most over 16 recalls | `recall_latency` |
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
-| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met on the RTL before the tracker's own flops and the reset copies: worst setup slack 314.2 ps at WC, no failing endpoint (389,012 cells, 49,660 flops, 57,744.7 um2); 279.8 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
+| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 309.0 ps at WC, no failing endpoint (382,154 cells, 49,830 flops, 57,536.2 um2); 233.1 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
 | clock, whole block after placement | 450 MHz at WC | not met on the RTL before the tracker's own flops and the reset copies: worst setup slack -1,126.7 ps, 21,946 failing endpoints, no timing repair | `make place` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,169 of 2,169) and branches 99.9 % (1,009 of 1,010) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows; the shipped tree took 7 min 18 s on eight cores (Verification, section CI run time) | `.ci/run` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 13 of the 23 listed units pass, 3 miss setup at WC by 1.0 to 16.1 ps, 7 have had no run with the current SDC | `make pnr` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 16 of the 23 listed units pass, 3 miss setup at WC by 1.0 to 16.1 ps, 4 have had no run with the current SDC | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the RTL before the tracker's own flops and the reset copies, `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 3,666,534 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
@@ -120,10 +120,11 @@ The protocol models pass in `make model` (672,029 and 3,666,534 states). `make s
 ## Known issues
 
 - The placed run of the whole block fails setup at WC. The run of `make place` gives -1,126.7 ps and 21,946 failing endpoints, on the RTL before the tracker's own flops and the reset copies. The best of its two runs, on the RTL before the third append cycle and with abc's buffer chains kept, gave -1,066.7 ps and 8,538 failing endpoints. No timing repair runs in these steps, and paths inside units that pass their own layouts fail there too. Half of the failing endpoints start at the single reset register, which the shipped RTL has replaced by one copy per layout unit. The paths from the recall engine through the lookup's release correction into the tracker and the ingress queues (-1,126.7 ps) and the line-port inputs into the fill engine are not restructured (Synthesis, section Whole block, placed).
-- Layout is not complete, so `make pnr` on the whole list fails. Thirteen of the 23 listed units pass with the current SDC. `zam_tracker`, `fill_table` and `fill_wb_stage` are routed with no DRC but miss setup at WC by 3.2 ps, 16.1 ps and 1.0 ps on paths from an input to an output, and the run of `fill_table` with its port budget was stopped for memory. `zam_recall_engine`, `zam_combiner`, `lb_directory`, `fill_stage`, `fill_mshr`, `fill_victim` and `fill_wb_lanes` have had no run with the current SDC (Synthesis, sections Layout results and Units without a pass).
-- `make synth`, `make synth-hier`, `make place`, `make gatesim` and `make gate-x` were last run on the RTL before the tracker's own flops and the reset copies, and `make budgets` refuses the RTL of the shipped tree until `make synth-hier` runs again (Synthesis, section Not run).
-- Three units without a passing layout have less than 200 ps of setup slack in unit synthesis, on port-to-port paths: `lb_directory` 125.0 ps, `fill_wb_stage` 152.7 ps and `zam_combiner` 178.1 ps, while layout cost the units with both figures 63.2 ps to 330.3 ps (Synthesis, section Unit synthesis).
+- Layout is not complete, so `make pnr` on the whole list fails. Sixteen of the 23 listed units pass with the current SDC. `fill_wb_stage` had two attempts and misses setup at WC by 1.0 ps at best, on `force_slot_i` to `read_line_addr_o`. `zam_tracker` and `fill_table` are routed with no DRC but miss setup at WC by 3.2 ps and 16.1 ps on paths from an input to an output; the tracker run is of the RTL before its port flops, and the run of `fill_table` with its port budget was stopped for memory. `zam_recall_engine`, `zam_combiner`, `lb_directory` and `fill_victim` have had no run with the current SDC, and `fill_stage_wide` has not been run on the shipped staging RTL (Synthesis, sections Layout results and Units without a pass).
+- `make place`, `make gatesim` and `make gate-x` were last run on the RTL before the tracker's own flops and the reset copies. `make synth` and `make synth-hier` of the shipped RTL meet the clock, but their netlists were not kept, and `make budgets` refuses the RTL of the shipped tree until `make synth-hier` runs again; the combiner's budget file is of its RTL before the merge decision moved (Synthesis, section Not run).
+- Two units without a passing layout have less than 200 ps of setup slack in unit synthesis, on port-to-port paths: `lb_directory` 179.0 ps and `fill_wb_stage` 152.7 ps, while layout cost the units with both figures 63.2 ps to 330.3 ps (Synthesis, section Unit synthesis).
 - abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 314.2 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
 - A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (Design review, rows 19 and 22).
 - An op in the third append cycle opens a new group instead of merging when its slot asks to issue its tail group and the issue goes to another slot or is gated by a bubble or a refill read. Results are exact, and groups are smaller in those cycles (Design review, row 25).
 - The tracker order proof covers pushes to two fixed slots and five entries only, because a proof with free traffic over all slots was undecided after five minutes, so the full size rests on the concurrent checker in simulation (Formal proofs, section Open items).
+- `race_storm` passes on its fixed seed 221. Of the seeds 401 to 420 run with it, seed 404 stops short of the test's floor on `PERF_SET_FULL_HOLD` (840 cycles against 1,200), so on that seed the test fails although every response matched the reference model. The floor is a stimulus check, and no result mismatched on any of these seeds.
