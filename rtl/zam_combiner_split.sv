@@ -31,16 +31,6 @@
   end
 
   // HELPERS
-  function automatic zam_value_t size_mask(zam_size_e size);
-    logic [15:0] bytes;
-    zam_value_t byte_mask;
-    bytes = zam_size_bytes(size);
-    for (int index = 0; index < 16; index++) begin
-      byte_mask[8*index+:8] = {8{bytes[index]}};
-    end
-    return byte_mask;
-  endfunction
-
   function automatic zam_word_t sign_extend(zam_word_t word, zam_size_e size);
     case (size)
       ZAM_SIZE_1: return {{56{word[7]}}, word[7:0]};
@@ -101,7 +91,7 @@
   logic       unsigned_greater;
   zam_value_t value;
 
-  assign mask = size_mask(read_size_q);
+  assign mask = zam_size_mask(read_size_q);
   assign old_value = read_old_q & mask;
   assign old_extended = sign_extend(old_value[ZAM_WORD_W-1:0], read_size_q);
   assign prefix_extended = sign_extend(prefix_i[ZAM_WORD_W-1:0], read_size_q);
