@@ -139,7 +139,7 @@ The two units are those whose misses in layout were paths from an input to an ou
 Whole block
 ===========
 
-The flat run (``make synth``) is the measure for the whole of ``zam_top``. The run below is of the RTL before the tracker kept its own copies of the line-valid state and the recall block (Architecture, section Issue), and its per-path figures below are of that run. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
+The flat run (``make synth``) is the measure for the whole of ``zam_top``. The run below is of the RTL before the tracker kept its own copies of the line-valid state and the recall block (Architecture, section Issue). Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
 
 ======================================  ========
 Figure                                  Value

@@ -127,4 +127,4 @@ The protocol models pass in `make model` (672,029 and 3,666,534 states). `make s
 - A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (Design review, rows 19 and 22).
 - An op in the third append cycle opens a new group instead of merging when its slot asks to issue its tail group and the issue goes to another slot or is gated by a bubble or a refill read. Results are exact, and groups are smaller in those cycles (Design review, row 25).
 - The tracker order proof covers pushes to two fixed slots and five entries only, because a proof with free traffic over all slots was undecided after five minutes, so the full size rests on the concurrent checker in simulation (Formal proofs, section Open items).
-- `race_storm` passes on its fixed seed 221. Of the seeds 401 to 420 run with it, seed 404 stops short of the test's floor on `PERF_SET_FULL_HOLD` (840 cycles against 1,200), so on that seed the test fails although every response matched the reference model. The floor is a stimulus check, and no result mismatched on any of these seeds.
+- `race_storm` passes on its fixed seed 221. Of the seeds 401 to 420 run with it, seed 404 stops short of the test's floor on `PERF_SET_FULL_HOLD` (840 cycles against 1,200), so on that seed the test fails although every response matched the reference model. The floor checks the stimulus, not the results.
