@@ -84,16 +84,6 @@ synth:
 synth-hier:
 	bash syn/synth.sh $(BUILD)/synth-hier SYNTH_HIERARCHICAL=1
 
-# PORT BUDGETS, OUTSIDE CI
-# The budgets of syn/budget_units.txt come from the netlist of make
-# synth-hier in SYNTH_HIER, by default that of this build folder, and go to
-# syn/budgets.
-SYNTH_HIER ?= $(BUILD)/synth-hier
-
-.PHONY: budgets
-budgets:
-	bash syn/budgets.sh $(SYNTH_HIER) $(BUILD)/budgets
-
 # RANDOM SOAK, OUTSIDE CI
 # The CI list runs random_everything on four seeds with 30 rounds each. This
 # target builds the testbench once and runs it on more seeds for longer, for

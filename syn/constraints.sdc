@@ -33,10 +33,4 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_ports
 set_load 2.0 $out_ports
 
 # EXCEPTIONS
-# None in the block. Every input and output is a synchronous single-cycle
-# transfer on clk_i. A layout unit of syn/budget_units.txt marked budget gets
-# the paths from its inputs to its outputs timed from syn/budgets/<unit>.sdc,
-# which syn/pnr.sh names in ZAM_BUDGET_SDC.
-if {[info exists ::env(ZAM_BUDGET_SDC)] && $::env(ZAM_BUDGET_SDC) ne ""} {
-  source $::env(ZAM_BUDGET_SDC)
-}
+# None. Every input and output is a synchronous single-cycle transfer on clk_i.

@@ -37,14 +37,6 @@ run_unit() {
   if [[ -n "$parameters" ]]; then
     flow+=(VERILOG_TOP_PARAMS="${parameters//[=,]/ }")
   fi
-  if awk -v unit="$name" '$1 == unit && $3 == "budget" { found = 1 } END { exit !found }' \
-    "$root/syn/budget_units.txt"; then
-    if [[ ! -s "$root/syn/budgets/$name.sdc" ]]; then
-      echo "$name: syn/budgets/$name.sdc is missing, run make budgets" >"$line_file"
-      return 1
-    fi
-    flow+=(ZAM_BUDGET_SDC="$root/syn/budgets/$name.sdc")
-  fi
 
   # LAYOUT
   if ! "${flow[@]}" finish >"$dir/flow.log" 2>&1; then
