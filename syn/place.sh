@@ -25,8 +25,14 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 # Timing-driven placement would remove those buffers first. Without it they are
 # removed at the floorplan (REMOVE_ABC_BUFFERS), so that the resizer's repair
 # after global placement builds buffer trees that follow the placed loads.
+#
+# The resize step after global placement buffers every net over the fan-out
+# limit of syn/place_fanout.tcl as a tree. Setup is then repaired with
+# placement parasitics and an ideal clock (syn/place_repair.tcl), and the
+# block is timed after the buffering and again after the repair.
 flow=(make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  CORE_UTILIZATION=40 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 REMOVE_ABC_BUFFERS=1 "$@")
+  CORE_UTILIZATION=40 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 REMOVE_ABC_BUFFERS=1
+  PRE_RESIZE_TCL="$root/syn/place_fanout.tcl" "$@")
 
 flow_var() {
   "${flow[@]}" -s "print-$1" | sed -n "s/^$1: //p"
@@ -49,16 +55,40 @@ if [[ "$(stat -c %Y "$results/1_2_yosys.v")" != "$netlist_before" ]]; then
 fi
 
 # TIMING AT WC
+# report_of ODB REPORT writes the figures of one placed database.
+report_of() {
+  local odb=$1 report=$2 stem
+  stem=$(basename "$report" .txt)
+  rm -f "$report"
+  if ! ZAM_PLACE_ODB=$odb "${flow[@]}" run RUN_SCRIPT="$root/syn/place_report.tcl" \
+    RUN_LOG_NAME_STEM="$stem" >"$work/$stem.log" 2>&1; then
+    tail -n 20 "$work/$stem.log" >&2
+    echo "place: timing report failed, see $work/$stem.log" >&2
+    exit 1
+  fi
+  grep -E '^ZAM_[A-Z0-9_]+=' "$work/$stem.log" | sed 's/^ZAM_//' >"$report"
+  sed -n '/^WORST_REG2REG$/,/^END_REG2REG$/p' "$work/$stem.log" >>"$report"
+  sed -n '/^FAILING_BY_UNITS$/,/^END_FAILING_BY_UNITS$/p' "$work/$stem.log" >>"$report"
+}
+
+buffered="$work/place_report_buffered.txt"
 report="$work/place_report.txt"
-rm -f "$report"
-if ! "${flow[@]}" run RUN_SCRIPT="$root/syn/place_report.tcl" RUN_LOG_NAME_STEM=place_report \
-  >"$work/place_report.log" 2>&1; then
-  tail -n 20 "$work/place_report.log" >&2
-  echo "place: timing report failed, see $work/place_report.log" >&2
+report_of 3_place.odb "$buffered"
+echo "place: timing after buffering in $buffered"
+sed -n '/^SETUP_/p' "$buffered"
+
+# SETUP REPAIR
+# GNU time gives the step's elapsed time and the peak memory of its largest
+# process, as the flow's own steps do.
+if ! /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. Peak memory: %MKB.' -o "$logs/3_6_place_repair.time" \
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/place_repair.tcl" RUN_LOG_NAME_STEM=3_6_place_repair \
+  >"$work/place_repair.log" 2>&1; then
+  tail -n 20 "$work/place_repair.log" >&2
+  echo "place: setup repair failed, see $work/place_repair.log" >&2
   exit 1
 fi
-grep -E '^ZAM_[A-Z0-9_]+=' "$work/place_report.log" | sed 's/^ZAM_//' >"$report"
-sed -n '/^WORST_REG2REG$/,/^END_REG2REG$/p' "$work/place_report.log" >>"$report"
+cat "$logs/3_6_place_repair.time" >>"$logs/3_6_place_repair.log"
+report_of 3_place_repaired.odb "$report"
 
 # RUN TIME AND MEMORY PER STEP
 # GNU time ends every step log with its elapsed time as [h:]min:sec and its
@@ -66,7 +96,7 @@ sed -n '/^WORST_REG2REG$/,/^END_REG2REG$/p' "$work/place_report.log" >>"$report"
 missing=0
 steps=(1_1_yosys_canonicalize 1_2_yosys 1_synth 2_1_floorplan 2_2_floorplan_macro
   2_3_floorplan_tapcell 2_4_floorplan_pdn 3_1_place_gp_skip_io 3_2_place_iop
-  3_3_place_gp 3_4_place_resized 3_5_place_dp)
+  3_3_place_gp 3_4_place_resized 3_5_place_dp 3_6_place_repair)
 for step in "${steps[@]}"; do
   line=$(grep -E '^Elapsed time: [0-9:.]+\[h:\]min:sec\..*Peak memory: [0-9]+KB\.' \
     "$logs/$step.log" 2>/dev/null | tail -n 1 || true)
@@ -90,17 +120,23 @@ for step in "${steps[@]}"; do
 done
 
 # CHECKS
-for key in CELLS SETUP_WS_WC SETUP_TNS_WC SETUP_FAILING_WC; do
-  if ! grep -qE "^$key=-?[0-9]+(\.[0-9]+)?\$" "$report"; then
-    echo "place: report lacks $key, see $work/place_report.log" >&2
+for file in "$buffered" "$report"; do
+  for key in CELLS SETUP_WS_WC SETUP_TNS_WC SETUP_FAILING_WC; do
+    if ! grep -qE "^$key=-?[0-9]+(\.[0-9]+)?\$" "$file"; then
+      echo "place: $file lacks $key" >&2
+      missing=1
+    fi
+  done
+  rows=$(sed -n '/^WORST_REG2REG$/,/^END_REG2REG$/p' "$file" | grep -cE '^[0-9]+ ' || true)
+  if [[ $rows -eq 0 ]] || ! grep -q '^END_REG2REG$' "$file"; then
+    echo "place: $file lacks the register paths" >&2
+    missing=1
+  fi
+  if ! grep -q '^END_FAILING_BY_UNITS$' "$file"; then
+    echo "place: $file lacks the failing endpoints by units" >&2
     missing=1
   fi
 done
-rows=$(sed -n '/^WORST_REG2REG$/,/^END_REG2REG$/p' "$report" | grep -cE '^[0-9]+ ' || true)
-if [[ $rows -eq 0 ]] || ! grep -q '^END_REG2REG$' "$report"; then
-  echo "place: report lacks the register paths, see $work/place_report.log" >&2
-  missing=1
-fi
 
 echo "place: report in $report"
 cat "$report"

@@ -1,5 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 3_place.odb 3_place.sdc
+load_design $::env(ZAM_PLACE_ODB) 3_place.sdc
 estimate_parasitics -placement
 
 # SETUP AT WC
@@ -82,3 +82,42 @@ foreach path [lrange $paths 0 19] {
           [get_full_name [get_property $path endpoint]]]
 }
 puts "END_REG2REG"
+
+# FAILING ENDPOINTS BY UNITS
+# Each failing endpoint counts once, under the units of its worst path's start
+# and end. A port, whose pin name has no instance part, is named as the input
+# or output side of the block.
+proc end_unit {object side} {
+  if {[string first / [get_full_name $object]] < 0} {
+    return "($side)"
+  }
+  set unit [unit_of $object]
+  if {$unit eq ""} {
+    return "(top)"
+  }
+  return $unit
+}
+
+array set count {}
+array set worst {}
+foreach path $failing {
+  set key "[end_unit [get_property $path startpoint] input]>[end_unit [get_property $path endpoint] output]"
+  set slack [get_property $path slack]
+  if {![info exists count($key)]} {
+    set count($key) 0
+    set worst($key) $slack
+  }
+  incr count($key)
+  if {$slack < $worst($key)} {
+    set worst($key) $slack
+  }
+}
+puts "FAILING_BY_UNITS"
+puts [format "%9s %9s  %s" worst_ps endpoints units]
+foreach key [lsort -command {apply {{a b} {
+  upvar 1 worst worst
+  expr {$worst($a) < $worst($b) ? -1 : ($worst($a) > $worst($b) ? 1 : 0)}
+}}} [array names count]] {
+  puts [format "%9.1f %9d  %s" $worst($key) $count($key) $key]
+}
+puts "END_FAILING_BY_UNITS"
