@@ -83,6 +83,7 @@ module zam_fill_wb_stage
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] forced_request;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] age_request;
   logic [BUFFERS-1:0] forced;
+  logic [BUFFERS-1:0] forced_q;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_grant;
   logic [ZAM_WORDS-1:0][BUFFER_W-1:0] bank_index;
   logic [ZAM_WORDS-1:0] bank_read;
@@ -120,12 +121,22 @@ module zam_fill_wb_stage
 
   assign forced_wait_o = rst_ni & (|forced);
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      forced_q <= '0;
+    end else begin
+      forced_q <= forced;
+    end
+  end
+
   // BANK READS
-  // The forced slot's victim is read ahead of older readouts.
+  // The forced slot's victim is read ahead of older readouts from the cycle
+  // after the force. The match is registered to keep the recall slot compare
+  // off the bank read ports.
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_bank
     for (genvar index = 0; index < BUFFERS; index++) begin : g_request
       assign bank_request[bank][index]   = valid_q[index] & read_waiting_q[index][bank];
-      assign forced_request[bank][index] = bank_request[bank][index] & forced[index];
+      assign forced_request[bank][index] = bank_request[bank][index] & forced_q[index];
     end
 
     assign age_request[bank] = (|forced_request[bank]) ? forced_request[bank] : bank_request[bank];
@@ -151,7 +162,7 @@ module zam_fill_wb_stage
   );
 
   // Slot and line address are picked with the one-hot grant, which keeps the
-  // index encoder of the age matrix off the path from the recall force.
+  // index encoder of the age matrix off the path to the bank read ports.
   always_comb begin
     read_slot_o = '0;
     read_line_addr_o = '0;

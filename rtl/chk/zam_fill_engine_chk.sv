@@ -3,6 +3,7 @@ module zam_fill_engine_chk
   import zam_pkg::*;
 #(
     parameter int unsigned FILL_BUFFERS = 16,
+    parameter int unsigned WB_BUFFERS = 8,
     parameter int unsigned RESERVE = ZAM_RECALLS,
     parameter int unsigned SNAPSHOTS = 2,  // candidate sets of victim choice
     parameter int unsigned TABLE_COUNT_W = $clog2(ZAM_WB_ENTRIES + 1)
@@ -79,6 +80,11 @@ module zam_fill_engine_chk
     input logic                             forced_fill_wait,
     input logic           [ZAM_RECALLS-1:0] force_valid,
     input zam_slot_t      [ZAM_RECALLS-1:0] force_slot,
+
+    // WRITE-BACK STAGING
+    input logic [ZAM_WORDS-1:0][WB_BUFFERS-1:0] wb_forced_request,
+    input logic [WB_BUFFERS:0] wb_valid,
+    input logic [WB_BUFFERS-1:0][ZAM_WORDS-1:0] wb_read_waiting,
 
     // RESIDENCY
     input logic                                               filling_valid,
@@ -570,6 +576,16 @@ module zam_fill_engine_chk
   a_forced_wait_needs_force :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       forced_read_wait || forced_fill_wait |-> force_valid != '0);
+
+  // The registered force of a staged victim only asks for a bank read that
+  // is still waiting.
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_read
+    for (genvar index = 0; index < WB_BUFFERS; index++) begin : g_buffer
+      a_forced_request_waiting :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          wb_forced_request[bank][index] |-> wb_valid[index] && wb_read_waiting[index][bank]);
+    end
+  end
 
   // An offered word of a forced slot is not replaced before it is written.
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_bank
@@ -1296,7 +1312,8 @@ module zam_fill_engine_chk
 endmodule
 
 bind zam_fill_engine zam_fill_engine_chk #(
-    .FILL_BUFFERS(FILL_BUFFERS)
+    .FILL_BUFFERS(FILL_BUFFERS),
+    .WB_BUFFERS  (WB_BUFFERS)
 ) u_zam_fill_engine_chk (
     .clk_i                (clk_i),
     .rst_ni               (&rst_ni),
@@ -1362,6 +1379,9 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .forced_fill_wait     (bank.forced_fill_wait),
     .force_valid          (residency.force_valid),
     .force_slot           (residency.force_slot),
+    .wb_forced_request    (u_wb_stage.forced_request),
+    .wb_valid             (u_wb_stage.valid_q),
+    .wb_read_waiting      (u_wb_stage.read_waiting_q),
     .filling_valid        (residency.filling_valid),
     .filling_slot         (residency.filling_slot),
     .held_valid           (residency.held_valid),
