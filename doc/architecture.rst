@@ -336,7 +336,7 @@ Forced write-through
 A recall can find its slot still filling, with the fill words in staging and possibly the victim readout of the old line still owed. The recall engine must not wait for the fill path, so it forces the slot:
 
 - Each recall entry drives its own ``force_valid`` and ``force_slot`` from the cycle after it finds its slot filling until the slot is valid, so several staged slots are forced at once.
-- Fill staging writes the forced slot's words ahead of every other slot, and write-back staging reads the forced slot's victim ahead of every other readout.
+- Fill staging writes the forced slot's words ahead of every other slot. Write-back staging reads the forced slot's victim ahead of every other readout from the cycle after the force, because it registers its slot match to keep the recall compare off the bank read ports.
 - While a forced readout word or a forced fill word is waiting, the bank scheduler requests an issue bubble at once instead of after 8 cycles of starvation. Read holes and write holes are requested in the same way as for starvation, so a bubble already on its way is not repeated.
 
 Fill words still wait for the victim readout, so the order within the slot is unchanged. Once the words are written the slot becomes valid, the owed first pass issues, and the recall drains and reads out as for a held line.

@@ -107,34 +107,10 @@ Every input and output delay is set with ``-reference_pin`` at the clock pin of 
 
 ``rst_ni`` keeps its input delays but gets no driving cell. Before placement its net to every flop is unbuffered, and one buffer driving it would dominate its timing. The flow buffers it during placement.
 
-Port budgets
-------------
+Paths between ports
+-------------------
 
-A path that runs through a layout unit from an input to an output gets 40 % of the cycle in the unit run (838.8 ps after the setup uncertainty), whatever it has inside the block. For the units marked ``budget`` in ``syn/budget_units.txt`` we replace that window with the one the path has in ``make synth-hier``. Every other path of those units, and every port of the other units, keeps the uniform delays above.
-
-``make budgets`` (``syn/budgets.sh``, which runs ``syn/budgets.tcl`` in OpenSTA) reads the hierarchical netlist of ``make synth-hier``, from ``SYNTH_HIER`` (default ``build/synth-hier``), with the WC libraries and ``syn/constraints.sdc``. It fails unless the netlist is of the RTL of this tree at HEAD. For each marked unit it finds every pair of an input and an output joined by logic inside the unit, takes the worst block path through the pair, and writes ``syn/budgets/<unit>.sdc``. The rule for a pair is:
-
-- the arrival at the unit input, the required time at the unit output and the slack of that path are taken from the block run,
-- the delay of the unit in the block is the required time less the arrival less the slack,
-- the path crosses n layout units of ``syn/budget_units.txt``, counted once each, and the unit keeps its delay and 1/n of a positive slack (a negative slack stays whole with every unit),
-- the window of the pair is that delay and share, rounded down to 0.1 ps.
-
-This is the window between an input delay equal to the arrival plus the shares of the units before this one and an output delay equal to the cycle less the required time plus the shares of the units after it, so no pair gets more of the cycle than it has in the block. A window can also be narrower than 838.8 ps, and such a pair is tightened.
-
-Each budget file times the pairs from virtual clocks, one per class of inputs, with no input delay and the cycle less the window as output delay. A class shares the narrowest window of its pairs at an output. Classes start as one bus each and are split at the pair that loses most, up to 32 classes. One false path removes the uniform setup check of all pairs, and hold keeps the 5 % minimum delays. We did not use ``set_max_delay``, because from a port it counts the clock latency of the ``-reference_pin`` input delay but not that of the output delay, and one exception per pair made a timing update of the tracker take minutes instead of about a second. A pair that the cone search finds without a timed block path stops the generator, because it would lose its uniform check.
-
-The file names the commit of the netlist in its first line and lists the arrival, required time, slack, unit count, delay, share and window of every pair above the output delay that it sets. ``syn/pnr.sh`` passes the file of a marked unit in ``ZAM_BUDGET_SDC``, which ``syn/constraints.sdc`` sources, and fails the unit if the file is missing. The flow does not see a change of the budget file, so a unit folder laid out before ``make budgets`` must be removed first.
-
-``make budgets`` first runs its own check on a netlist of ten cells, with a budgeted pair beside a register on the same ports and two pairs without a budget. The check passes only if the budget moves the setup slack of that pair alone, to the hand-worked window (1,000 ps for 800 ps of delay and 400 ps of slack over two units), with an ideal and a propagated clock and after ``write_sdc``. The generator also times six pairs of every unit again by path search and stops if a slack differs from its own by more than 0.05 ps. The files in the tree come from the netlist of commit ``fb218f6``, before the tracker kept its own flops and before the reset copies, in one run of under two minutes in 1.5 GB:
-
-==========  =====  ======  =======  =======  ================  ==================
-Unit        Pairs  Inputs  Classes  Outputs  Window (ps)       Pairs below 838.8
-==========  =====  ======  =======  =======  ================  ==================
-combiner    209    153     32       10       636.5 to 1,211.5  4
-fill_table  183    133     32       15       372.4 to 1,388.5  48
-==========  =====  ======  =======  =======  ================  ==================
-
-The two units are those whose misses in layout were paths from an input to an output. In the combiner, the pairs from ``merge.append_req`` to ``merge.merge`` get 1,014.4 to 1,101.6 ps. In ``fill_table``, the pairs from ``commit_line_addr_i`` to ``commit_blocked_o`` get 866.8 ps, because the victim launches the address from a register and the MSHR file captures the flag in one, and the pairs from ``rst_ni`` to ``room_o`` get 372.4 ps, because that flag runs on through three more units. The generator can also take the tracker, but there its budget narrows 1,081 pairs, some of them to 137.8 ps, and its misses in layout start at inputs and end at registers, which a budget does not touch, so it is not marked.
+A path that runs through a layout unit from an input to an output gets 40 % of the cycle in the unit run (838.8 ps after the setup uncertainty), whatever it has inside the block. Every unit carries the same uniform delays. Where such a path misses in a unit layout, we fix it in the RTL with a register at one end, where the throughput and latency targets allow, or by restructuring the logic so that the late input meets it last (Port paths).
 
 Whole block
 ===========
