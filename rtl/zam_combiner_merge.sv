@@ -49,15 +49,6 @@
   typedef logic [TABLE_W-1:0] table_index_t;
 
   // HELPERS
-  function automatic zam_word_t sign_extend(zam_word_t value, zam_size_e size);
-    case (size)
-      ZAM_SIZE_1: return {{56{value[7]}}, value[7:0]};
-      ZAM_SIZE_2: return {{48{value[15]}}, value[15:0]};
-      ZAM_SIZE_4: return {{32{value[31]}}, value[31:0]};
-      default:    return value;
-    endcase
-  endfunction
-
   // Mask of a value as it leaves the combiner. LOGIC keeps mask and toggle in
   // two halves, and WAIT carries requester IDs that do not follow the size.
   function automatic zam_value_t output_mask(zam_class_e op_class, zam_size_e size);
@@ -101,7 +92,7 @@
       ZAM_CL_SMAX, ZAM_CL_SMIN: begin
         operand = {
           ZAM_WORD_W'(0),
-          sign_extend(
+          zam_sign_extend(
             append_req_i.operand[ZAM_WORD_W-1:0] & operand_mask[ZAM_WORD_W-1:0], append_req_i.size
           )
         };

@@ -30,16 +30,6 @@
     $error("zam_combiner_split has a read stage and a response stage only");
   end
 
-  // HELPERS
-  function automatic zam_word_t sign_extend(zam_word_t word, zam_size_e size);
-    case (size)
-      ZAM_SIZE_1: return {{56{word[7]}}, word[7:0]};
-      ZAM_SIZE_2: return {{48{word[15]}}, word[15:0]};
-      ZAM_SIZE_4: return {{32{word[31]}}, word[31:0]};
-      default:    return word;
-    endcase
-  endfunction
-
   // PER-ENTRY MEMBER STATE
   zam_class_e [ZAM_ENTRIES-1:0] class_q;
   zam_size_e  [ZAM_ENTRIES-1:0] size_q;
@@ -93,8 +83,8 @@
 
   assign mask = zam_size_mask(read_size_q);
   assign old_value = read_old_q & mask;
-  assign old_extended = sign_extend(old_value[ZAM_WORD_W-1:0], read_size_q);
-  assign prefix_extended = sign_extend(prefix_i[ZAM_WORD_W-1:0], read_size_q);
+  assign old_extended = zam_sign_extend(old_value[ZAM_WORD_W-1:0], read_size_q);
+  assign prefix_extended = zam_sign_extend(prefix_i[ZAM_WORD_W-1:0], read_size_q);
   assign signed_greater = $signed(prefix_extended) > $signed(old_extended);
   assign unsigned_greater = prefix_i[ZAM_WORD_W-1:0] > old_value[ZAM_WORD_W-1:0];
 

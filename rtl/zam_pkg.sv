@@ -404,6 +404,16 @@ package zam_pkg;
     return mask;
   endfunction
 
+  // Word sign-extended from an operand of the given size.
+  function automatic zam_word_t zam_sign_extend(zam_word_t word, zam_size_e size);
+    case (size)
+      ZAM_SIZE_1: return {{56{word[7]}}, word[7:0]};
+      ZAM_SIZE_2: return {{48{word[15]}}, word[15:0]};
+      ZAM_SIZE_4: return {{32{word[31]}}, word[31:0]};
+      default:    return word;
+    endcase
+  endfunction
+
   // Classes that the combiner merges.
   function automatic logic zam_mergeable(zam_class_e op_class);
     return (op_class != ZAM_CL_FP) && (op_class != ZAM_CL_WAIT);
