@@ -209,7 +209,7 @@ Line, victim and recall tests
      - the write-back carries the fill with its one op applied
      - U4
    * - ``race_storm``
-     - 48,000 ops in 24 phases on 9 to 14 hot lines of one set or of two, with runs of two to six same-word ops of one class at every size, other kinds and sizes on the same words and WAITs. Recalls come at random, in the cycle after a last fill beat and while a write-back is unacknowledged. Fill latency and every ready input stall at random, and other agents write recalled lines
+     - 48,000 ops in 24 phases on 9 to 14 hot lines of one set or of two, with runs of two to six same-word ops of one class at every size, other kinds and sizes on the same words and WAITs. Recalls come at random, in the cycle after a last fill beat and while a write-back is unacknowledged. Fill latency and every ready input stall at random, and other agents write recalled lines. After each phase on one set, ``PERF_SET_FULL_HOLD`` is read while traffic goes on. If it is short of the phase's share of 2,400 cycles, all 14 lines of the set get traffic with fills of at least 48 cycles until it catches up, for at most 2,000 cycles
      - the performance counters against the port models, and a floor on each race seen at the ports: recalls with ops to the line in flight (1,800), with an op to the line accepted within 3 cycles (400), with a ReadUnique of the line outstanding (20), within 3 cycles of the last fill beat (700) and crossing an unacknowledged write-back (750), ``PERF_MERGED`` (8,000) and ``PERF_SET_FULL_HOLD`` (1,200). The floors are about half of what the first run of its seed reached.
      - U1, U4, C5
 

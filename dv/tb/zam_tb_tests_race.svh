@@ -7,7 +7,9 @@
 // acknowledge. Fill latency, write-back acceptance, the response, event and
 // recall response channels all stall at random. The scoreboard checks every
 // response, write-back and event. The races are counted from the port models
-// and the performance counters, and each count has a floor.
+// and the performance counters, and each count has a floor. Set-full holds
+// vary most from seed to seed, so a phase on one set is followed by crowding
+// of that set until PERF_SET_FULL_HOLD has its share of StormHoldTarget.
 typedef struct {
   bit [41:0] line;
   longint    accepted;
@@ -20,6 +22,9 @@ typedef struct {
 } storm_recall_t;
 
 localparam longint StormNear = 3;
+localparam int StormHoldTarget = 2400;  // set-full hold cycles due by the end of the traffic
+localparam longint StormCrowdCycles = 2000;  // watchdog of one crowding
+localparam int StormCrowdFill = 48;  // shortest fill while crowding, in cycles
 
 storm_recall_t storm_recalls[$];
 int storm_open[bit [41:0]];  // line to its record in storm_recalls
@@ -29,6 +34,7 @@ longint storm_last_fill[bit [41:0]];
 longint storm_last_accept[bit [41:0]];
 int storm_wb_pct = 0;  // chance per cycle of a recall aimed at an unacknowledged write-back
 int storm_on_fill_pct = 0;  // chance that a burst also asks for a recall after the next fill
+longint storm_crowd_cycles = 0;
 
 // HOT LINES
 function zam_tb_lines_t storm_lines(int set, int count);
@@ -206,6 +212,40 @@ task storm_knobs();
   storm_on_fill_pct = 5 + env.rng.below(20);
 endtask
 
+// TRAFFIC AND COUNTER READS
+task storm_cycle(zam_tb_lines_t lines, inout int sent);
+  if (env.home.queue.size() < 6) sent += storm_burst(lines[env.rng.below(lines.size())]);
+  storm_aim();
+  storm_step();
+endtask
+
+// Traffic goes on while the APB read is in progress.
+task storm_read(bit [11:0] addr, zam_tb_lines_t lines, inout int sent, output bit [31:0] data);
+  int ticket = env.apb.post(1'b0, addr, '0, 4'h0);
+  while (env.apb.completed < ticket) storm_cycle(lines, sent);
+  if (env.apb.slverr[ticket]) fail($sformatf("APB read of 0x%03x raised PSLVERR", addr));
+  data = env.apb.rdata[ticket];
+  env.apb.rdata.delete(ticket);
+  env.apb.slverr.delete(ticket);
+endtask
+
+// CROWDING
+// All 14 lines of the set and long fills keep its eight ways busy, so misses
+// hold. Crowding stops once the hold count reaches due, or at the watchdog,
+// in which case the floor check reports the shortfall.
+task storm_crowd(zam_tb_lines_t lines, bit [31:0] due, inout int sent);
+  longint start;
+  bit [31:0] hold;
+  storm_read(REG_PERF_SET_FULL_HOLD, lines, sent, hold);
+  if (hold >= due) return;
+  start = env.cycle;
+  env.llc.fill_min = StormCrowdFill;
+  if (env.llc.fill_max < StormCrowdFill) env.llc.fill_max = StormCrowdFill;
+  while (hold < due && env.cycle - start < StormCrowdCycles)
+    storm_read(REG_PERF_SET_FULL_HOLD, lines, sent, hold);
+  storm_crowd_cycles += env.cycle - start;
+endtask
+
 function string storm_floor(string what, int seen, int floor);
   return seen >= floor ? "" : $sformatf(", %s %0d (floor %0d)", what, seen, floor);
 endfunction
@@ -228,6 +268,7 @@ task test_race_storm();
   bit [31:0] passes;
   bit [31:0] merged;
   bit [31:0] set_full;
+  bit [31:0] hold_due = 0;
   string figures;
   string missed;
 
@@ -239,6 +280,7 @@ task test_race_storm();
 
   // TRAFFIC
   // A phase has 9 to 14 hot lines in one set, or 9 to 12 in each of two.
+  // Crowding follows a phase on one set if holds are behind.
   for (int phase = 0; phase < Phases; phase++) begin
     zam_tb_lines_t active;
     int sent = 0;
@@ -249,10 +291,10 @@ task test_race_storm();
       active.push_back(first_set[k]);
       if (two_sets) active.push_back(second_set[k]);
     end
-    while (sent < PhaseOps) begin
-      if (env.home.queue.size() < 6) sent += storm_burst(active[env.rng.below(active.size())]);
-      storm_aim();
-      storm_step();
+    while (sent < PhaseOps) storm_cycle(active, sent);
+    if (!two_sets) begin
+      hold_due += StormHoldTarget / (Phases / 2);
+      storm_crowd(first_set, hold_due, sent);
     end
   end
 
@@ -301,7 +343,7 @@ task test_race_storm();
         "%0d ops in %0d cycles, %0d recalls (%0d held, %0d written back, %0d not present), ",
         "%0d with ops in flight (%0d ops), %0d within %0d cycles of an op, ",
         "%0d with a ReadUnique outstanding, %0d within %0d cycles of the last fill beat, ",
-        "%0d crossing a write-back, %0d merged, %0d set-full hold cycles, ",
+        "%0d crossing a write-back, %0d merged, %0d set-full hold cycles (%0d crowding), ",
         "%0d fills, %0d write-backs, wakes %0d write %0d recall %0d evict"
       },
       line_ops,
@@ -320,6 +362,7 @@ task test_race_storm();
       crossing,
       merged,
       set_full,
+      storm_crowd_cycles,
       env.llc.rus_accepted,
       env.llc.wbs_seen,
       wakes[0],
