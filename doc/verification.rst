@@ -20,7 +20,7 @@ Only the shipped RTL is measured, which is the files of ``rtl/zam.f``. The check
 Exclusions
 ----------
 
-Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. The one cover point left out is described under Cover points below. The lines left out are case items that end in a ``return`` inside a function. Verilator 5.052 places their increment after the return, so they read 0 however often they run. We confirmed this on a small module that calls such a function with every selector value, where all of its case items read 0. The functions concerned (``logic_operand``, ``sign_extend``, ``output_mask``, ``place`` and ``extract``) run on every op of their kind.
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. The one cover point left out is described under Cover points below. The lines left out are case items that end in a ``return`` inside a function. Verilator 5.052 places their increment after the return, so they read 0 however often they run. We confirmed this on a small module that calls such a function with every selector value, where all of its case items read 0. The functions concerned (``logic_operand``, ``output_mask``, ``place`` and ``extract``) run on every op of their kind. Functions of the package, such as ``zam_sign_extend``, get no line points.
 
 Results
 -------
