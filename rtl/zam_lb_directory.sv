@@ -73,19 +73,29 @@ module zam_lb_directory
   endfunction
 
   // LOOKUP
-  logic     [ZAM_SET_W-1:0] lookup_set;
-  zam_tag_t                 lookup_tag;
-  logic     [ZAM_SLOTS-1:0] slot_live;
-  logic     [ZAM_SLOTS-1:0] slot_used;
-  logic     [ZAM_SLOTS-1:0] slot_match;
-  logic     [ ZAM_WAYS-1:0] way_hit;
-  logic     [ZAM_WAY_W-1:0] hit_way;
+  localparam int unsigned HALF_WAYS = ZAM_WAYS / 2;
+
+  logic     [ZAM_SET_W-1:0]                lookup_set;
+  zam_tag_t                                lookup_tag;
+  logic     [ ZAM_SETS-1:0]                lookup_set_hot;
+  logic     [ZAM_SLOTS-1:0]                slot_live;
+  logic     [ZAM_SLOTS-1:0]                slot_used;
+  logic     [ZAM_SLOTS-1:0]                slot_match;
+  logic     [ ZAM_SETS-1:0][ ZAM_WAYS-1:0] set_hit;
+  logic     [ ZAM_WAYS-1:0]                way_hit;
+  logic     [          1:0]                half_hit;
+  logic     [          1:0][ZAM_WAY_W-2:0] half_way;
+  logic     [ZAM_WAY_W-1:0]                hit_way;
 
   assign lookup_set = zam_set_of(lookup_line_addr_i);
   assign lookup_tag = zam_tag_of(lookup_line_addr_i);
 
-  // Every slot is matched before the set select, so the set bits select one
-  // match bit per way instead of every tag and state bit.
+  // The set is decoded beside the tag compares and ANDed into every match, so
+  // the late address bits see no select tree after the compares.
+  for (genvar set = 0; set < ZAM_SETS; set++) begin : g_lookup_set
+    assign lookup_set_hot[set] = lookup_set == ZAM_SET_W'(set);
+  end
+
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot
     assign slot_live[slot] = state_q[slot] inside {ZAM_SLOT_NEED_FILL, ZAM_SLOT_FILLING,
                                                    ZAM_SLOT_VALID, ZAM_SLOT_DRAINING};
@@ -93,18 +103,34 @@ module zam_lb_directory
     assign slot_match[slot] = slot_live[slot] && tag_q[slot] == lookup_tag;
   end
 
-  for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_way
-    assign way_hit[way] = slot_match[{lookup_set, ZAM_WAY_W'(way)}];
+  // SET SELECT
+  for (genvar set = 0; set < ZAM_SETS; set++) begin : g_set_hit
+    assign set_hit[set] = slot_match[set*ZAM_WAYS+:ZAM_WAYS] & {ZAM_WAYS{lookup_set_hot[set]}};
   end
 
-  zam_find_first #(
-      .N(ZAM_WAYS)
-  ) u_hit_way (
-      .in_i   (way_hit),
-      .index_o(hit_way),
-      .found_o(lookup_hit_o)
-  );
+  always_comb begin
+    way_hit = '0;
+    for (int set = 0; set < ZAM_SETS; set++) begin
+      way_hit |= set_hit[set];
+    end
+  end
 
+  // PRIORITY PICK
+  // Each half of the ways is picked on its own, and the upper half is taken
+  // only when the lower one misses.
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    zam_find_first #(
+        .N(HALF_WAYS)
+    ) u_half_way (
+        .in_i   (way_hit[half*HALF_WAYS+:HALF_WAYS]),
+        .index_o(half_way[half]),
+        .found_o(half_hit[half])
+    );
+  end
+
+  assign hit_way = half_hit[0] ? {1'b0, half_way[0]} : {half_hit[1], half_way[1]};
+
+  assign lookup_hit_o = |half_hit;
   assign lookup_slot_o = {lookup_set, hit_way};
 
   // EVICTION
@@ -175,8 +201,13 @@ module zam_lb_directory
       readout_wait_d[release_slot_i] = 1'b0;
     end
 
-    if (ecc_poison_valid_i) begin
-      poison_d[ecc_poison_slot_i] = poison_d[ecc_poison_slot_i] | ecc_poison_beats_i;
+    // Each slot ORs in its own beats. A read of the updated bits through a
+    // 128-way select would be the deepest register input path, and synthesis,
+    // which starts every port at time zero, lets the lookup grow to that depth.
+    for (int slot = 0; slot < ZAM_SLOTS; slot++) begin
+      if (ecc_poison_valid_i && ecc_poison_slot_i == ZAM_SLOT_W'(slot)) begin
+        poison_d[slot] |= ecc_poison_beats_i;
+      end
     end
   end
 
@@ -202,16 +233,17 @@ module zam_lb_directory
 
   // PLRU
   // An allocation and an issue can touch one set in the same cycle; the issue
-  // is applied last.
+  // is applied last. Each set applies its own touches, for the same reason as
+  // the ECC beats.
   always_comb begin
-    plru_d = plru_q;
-    if (alloc_valid_i) begin
-      plru_d[alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]] =
-          plru_touch(plru_d[alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]], alloc_slot_i[ZAM_WAY_W-1:0]);
-    end
-    if (touch_valid_i) begin
-      plru_d[touch_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]] =
-          plru_touch(plru_d[touch_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W]], touch_slot_i[ZAM_WAY_W-1:0]);
+    for (int set = 0; set < ZAM_SETS; set++) begin
+      plru_d[set] = plru_q[set];
+      if (alloc_valid_i && alloc_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W] == ZAM_SET_W'(set)) begin
+        plru_d[set] = plru_touch(plru_d[set], alloc_slot_i[ZAM_WAY_W-1:0]);
+      end
+      if (touch_valid_i && touch_slot_i[ZAM_SLOT_W-1:ZAM_WAY_W] == ZAM_SET_W'(set)) begin
+        plru_d[set] = plru_touch(plru_d[set], touch_slot_i[ZAM_WAY_W-1:0]);
+      end
     end
   end
 
