@@ -171,13 +171,13 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 ``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
-``zam_lb_directory``                    32,257  179.0        179.0        745.5        890.3        1,467.7
+``zam_lb_directory``                    30,295  331.6        331.6        1,034.5      944.4        1,870.7
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      25,190  275.9        275.9        755.0        684.1        1,327.7
 ``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
 ``zam_fill_mshr``                       23,290  394.3        394.3        779.6        1,170.4      897.4
-``zam_fill_wb_stage``                   21,396  152.7        152.7        820.2        746.3        1,412.3
+``zam_fill_wb_stage``                   21,162  465.9        465.9        1,125.5      886.3        1,573.1
 ``zam_combiner``                        23,054  363.1        363.1        631.3        981.7        1,176.3
 ``zam_fill_wb_lanes``                   17,237  312.8        312.8        776.7        927.5        1,373.0
 ``zam_fill_stage`` (four 64-bit)        14,177  456.8        456.8        945.5        977.2        1,453.9
@@ -199,10 +199,14 @@ abc is given the clock period but not the port delays, so it maps a path from an
 - ``zam_tracker``. ``victim.advance`` and ``chain.ready`` followed the A2 advance signal, which also enables some 700 data flops of A2 and A3, to the end of its buffer tree (324.3 ps, and -3.2 ps in layout). They now come from their own copies of the A2 valid and hit flops, and the combiner append, read and close ports and ``perf_ops_o`` from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets (360.3 ps, against 283.9 ps for a plain decode).
 - ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module (178.1 to 363.1 ps). The flat and hierarchical netlists keep the two modules.
 - ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs no longer pass a set select before ``recall_block_next_o`` and the drain pick (235.4 to 294.5 ps in the same flow).
-- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The lookup is unchanged and is now the worst path: each tag bit drives 128 comparators.
+- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The lookup decodes the set one-hot beside the tag compares, ANDs it into every slot match and ORs the matches per way, and each half of the ways picks its first hit, the upper half only when the lower one misses. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, because abc had matched the lookup to the slower update paths from ``alloc_slot_i`` (179.0 to 331.6 ps).
 - ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
 
-Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory, 5,056 for the recall engine, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and their scripts are not in the tree. Each change passed the unit test of its unit, the top-level tests and the mutant rows of its unit before it was merged.
+Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and their scripts are not in the tree. Each change passed the unit test of its unit, the top-level tests and the mutant rows of its unit before it was merged.
+
+The combiner's sign extension moved into the package (``zam_sign_extend``), which a proof of the same form gives as 12,896 cells with the register files as black boxes.
+
+``zam_fill_wb_stage`` gained a register instead. The recall force had run through the slot match and the age pick of the victim readouts into ``read_line_addr_o`` within the cycle. The match is now registered, so a forced victim is read first from the cycle after the force, while ``forced_wait_o`` still follows the force in its own cycle (152.7 to 465.9 ps). The recall tests keep their worst write-back latency of 21 cycles.
 
 Forwarding loop and prefix adds
 -------------------------------
