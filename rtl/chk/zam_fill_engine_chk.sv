@@ -82,9 +82,10 @@ module zam_fill_engine_chk
     input zam_slot_t      [ZAM_RECALLS-1:0] force_slot,
 
     // WRITE-BACK STAGING
-    input logic [ZAM_WORDS-1:0][WB_BUFFERS-1:0] wb_forced_request,
-    input logic [WB_BUFFERS:0] wb_valid,
-    input logic [WB_BUFFERS-1:0][ZAM_WORDS-1:0] wb_read_waiting,
+    input logic      [ ZAM_WORDS-1:0][WB_BUFFERS-1:0] wb_grant,
+    input logic      [  WB_BUFFERS:0]                 wb_valid,
+    input zam_slot_t [WB_BUFFERS-1:0]                 wb_slot,
+    input logic      [WB_BUFFERS-1:0][ ZAM_WORDS-1:0] wb_read_waiting,
 
     // RESIDENCY
     input logic                                               filling_valid,
@@ -577,14 +578,33 @@ module zam_fill_engine_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       forced_read_wait || forced_fill_wait |-> force_valid != '0);
 
-  // The registered force of a staged victim only asks for a bank read that
-  // is still waiting.
-  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_read
-    for (genvar index = 0; index < WB_BUFFERS; index++) begin : g_buffer
-      a_forced_request_waiting :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          wb_forced_request[bank][index] |-> wb_valid[index] && wb_read_waiting[index][bank]);
+  // Forced victim readouts first. A staged victim whose slot was forced in
+  // the previous cycle and still waits on a bank takes that bank's grant
+  // ahead of every unforced readout. The force is matched here again from
+  // the ports, not from the stage's own register.
+  logic [WB_BUFFERS-1:0] wb_forced_before;
+  always_ff @(posedge clk_i) begin
+    wb_forced_before <= '0;
+    for (int index = 0; index < WB_BUFFERS; index++) begin
+      for (int entry = 0; entry < ZAM_RECALLS; entry++) begin
+        if (rst_ni && force_valid[entry] && force_slot[entry] == wb_slot[index]
+            && wb_valid[index] && wb_read_waiting[index] != '0) begin
+          wb_forced_before[index] <= 1'b1;
+        end
+      end
     end
+  end
+
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_forced_read
+    logic [WB_BUFFERS-1:0] forced_waiting;
+    for (genvar index = 0; index < WB_BUFFERS; index++) begin : g_buffer
+      assign forced_waiting[index] = wb_forced_before[index] && wb_valid[index]
+          && wb_read_waiting[index][bank];
+    end
+
+    a_forced_read_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        forced_waiting != '0 |-> (wb_grant[bank] & ~forced_waiting) == '0);
   end
 
   // An offered word of a forced slot is not replaced before it is written.
@@ -1379,8 +1399,9 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .forced_fill_wait     (bank.forced_fill_wait),
     .force_valid          (residency.force_valid),
     .force_slot           (residency.force_slot),
-    .wb_forced_request    (u_wb_stage.forced_request),
+    .wb_grant             (u_wb_stage.bank_grant),
     .wb_valid             (u_wb_stage.valid_q),
+    .wb_slot              (u_wb_stage.slot_q),
     .wb_read_waiting      (u_wb_stage.read_waiting_q),
     .filling_valid        (residency.filling_valid),
     .filling_slot         (residency.filling_slot),
