@@ -255,8 +255,6 @@ Slot states are invalid, need-fill, filling, valid and draining. An MSHR is free
 
 The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. The pending-write-back table keeps the address of every line from victim choice or recall readout until its acknowledge. No ReadUnique goes out for a line in the table, nor for a line with a recall between acceptance and response. Write-back staging copies a victim's address from the table when it takes the readout, and the bank reads of that readout carry it for the ECC error log.
 
-A new line is compared with the table in the cycle of its victim grant or refill, and the table records the blocking entry in that cycle. The blocked flag reaches the MSHR file from a flop one cycle later, which keeps the 32-entry line compare off the path into the MSHR file. The MSHR file adds the line to its waiting lines only in that cycle, together with the flag, so no line can be picked for a ReadUnique before its flag has arrived. An acknowledge in the grant cycle takes its entry out of the compare. An acknowledge of the blocking entry in the next cycle unblocks the line as its flag is written, and the unblock wins. The extra cycle lengthens the way from a miss to its ReadUnique but not MSHR reuse, because a freed MSHR takes a line that is already waiting. The fill engine unit test acknowledges the blocking entry in the cycle after the grant and checks that the ReadUnique follows.
-
 Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. A fill with a poisoned beat is logged once, with the first word of its first poisoned beat, one cycle after its last beat at the earliest. Both fill lanes can deliver a last beat in one cycle while the error log takes one error per cycle, so ``zam_fill_poison`` queues the reports in arrival order, lane 0 ahead of lane 1. The queue is two FIFO banks that are written and read in turn, which lets two reports enter in one cycle. A fill takes two beats on one lane and at most 32 are outstanding, so last beats outrun one per cycle by at most 16, and at most 16 reports wait at the end of a cycle. Each bank holds nine, one more than half of that bound, because with 15 waiting the bank being read holds eight and can take the second of two new reports in the cycle it is popped, and the FIFO refuses a push while full even when it is popped. The fill engine checker asserts the bound of 16, and the checker of ``zam_fill_poison`` asserts that no report meets a full bank and that every poisoned fill is logged once, in order.
 
 Victim stage

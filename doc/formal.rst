@@ -89,7 +89,7 @@ The table helpers rest on two records kept by the harness:
 - For each way of the tracked set, the entry that blocked its last allocation or refill, taken from ``commit_index`` and ``refill_index`` of the table.
 - The entry that took the tracked line, taken from the victim and recall tags at the table ports, with a valid bit that an acknowledge of that entry clears.
 
-The MSHR file takes a new line one cycle after its grant or refill, together with the table's blocked flag. The helpers count a way in that cycle as pending, and as held back by the table when the flag is set. Such a way is need-fill, is not yet pending or held back in the MSHR file itself, and does not get a grant and a refill in the same cycle. A way held back by the table is pending and blocked by its recorded entry, which is valid and holds the way's line. An entry blocks a way of the tracked set only as the recorded entry of that way, and holds the tracked line exactly when it is the recorded entry of the line. While the line is in the table, every way that has it is draining, owed a refill or held back by the table, and the line is neither the candidate, nor in the request register, nor open. An earlier form of these helpers had no records and stated the same rules over all 32 entries (at most one entry blocks a way, at most one entry holds the line).
+A way held back by the table is pending and blocked by its recorded entry, which is valid and holds the way's line. An entry blocks a way of the tracked set only as the recorded entry of that way, and holds the tracked line exactly when it is the recorded entry of the line. While the line is in the table, every way that has it is draining, owed a refill or held back by the table, and the line is neither the candidate, nor in the request register, nor open. An earlier form of these helpers had no records and stated the same rules over all 32 entries (at most one entry blocks a way, at most one entry holds the line).
 
 A first group of helpers states that the choices of the units land on a requester: the round-robin pick of the MSHR file takes an eligible slot, the victim way is free in the snapshot, the table allocates only free entries, the MSHR file names a free MSHR when it finds one, and a blocked allocation or refill names a matching entry. These hold in every state, whatever the registers contain. No later run assumes them. None needs them, and with them assumed ``fill_line_entry`` took 89 seconds instead of 20 on two cores.
 
@@ -108,9 +108,9 @@ The table-wait and table-entry steps are split again to keep every run well insi
    * - ``fill_bookkeeping``
      - table count and room flags, the request register against its MSHR, the candidate set, and every tag with beats owed has a valid MSHR
    * - ``fill_path``
-     - no two ways of the tracked set hold one line, both snapshots agree with the directory on every open way, every waiting, candidate, MSHR or refill way has the matching slot state and is in no other step, and a way taken in the cycle before is need-fill and not yet pending in the MSHR file
+     - no two ways of the tracked set hold one line, both snapshots agree with the directory on every open way, and every waiting, candidate, MSHR or refill way has the matching slot state and is in no other step
    * - ``fill_wait_way0`` to ``fill_wait_way7``
-     - a way held back by the table is pending and blocked by its recorded entry, and a way taken in the cycle before is not yet held back in the MSHR file, one way per run
+     - a way held back by the table is pending and blocked by its recorded entry, one way per run
    * - ``fill_wait_line``
      - the recorded entry of a way held back by the table is valid and holds the way's line
    * - ``fill_block_lower``, ``fill_block_upper``
@@ -363,7 +363,7 @@ Each of the first four proofs was run once on a copy of its unit with one plante
      - ``zam_tracker_chain`` keeps the old head when a slot pops and pushes in the same cycle, so the issued group issues again
      - ``a_issue_head`` fails at step 5 with the helpers removed from the copy (``smtbmc yices``, depth 10). With the helpers, ``h_slot_good`` fails at step 5, and the k-induction run fails in its induction step. The concurrent checker catches the fault in the tracker unit tests, where 14 of 17 tests fail on ``a_issue_head`` or ``a_chain_single``.
 
-The fill runs are checked the same way by ``dv/formal/planted.sh``, which ``make formal-planted`` runs outside CI. The script copies the fill RTL into the build folder and plants one fault in each copy. These are deliberate test bugs, applied to the copies only, and the RTL in ``rtl`` is never changed. A fault counts as caught only when sby fails and the expected check is among the failed ones. The script also fails when the text to be replaced is no longer found exactly once, so a change to the RTL cannot turn a fault into a silent pass. A bounded run starts from reset, so its failure is a real trace. It asserts every helper and property of the harness (``CHECK_ALL``), or for ``move_keeps_candidate`` the helpers of the fill path step with the bookkeeping helpers assumed, because with every check asserted the solver had not left step 5 when the run stopped at 900 seconds. A proof run is the run of the helper that the fault breaks, and its failure is a counterexample to the induction step. Each run stops after 900 seconds, and the three runs below took 6 minutes in all on the loaded machine.
+The fill runs are checked the same way by ``dv/formal/planted.sh``, which ``make formal-planted`` runs outside CI. The script copies the fill RTL into the build folder and plants one fault in each copy. These are deliberate test bugs, applied to the copies only, and the RTL in ``rtl`` is never changed. A fault counts as caught only when sby fails and the expected check is among the failed ones. The script also fails when the text to be replaced is no longer found exactly once, so a change to the RTL cannot turn a fault into a silent pass. A bounded run asserts every helper and property of the harness from reset (``CHECK_ALL``), so its failure is a real trace. A proof run is the run of the helper that the fault breaks, and its failure is a counterexample to the induction step. Each run stops after 900 seconds, and the three runs below took 8 minutes in all on the loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -373,14 +373,14 @@ The fill runs are checked the same way by ``dv/formal/planted.sh``, which ``make
      - Change in the copy
      - Outcome
    * - ``table_not_blocking``
-     - the table's match for a victim grant (``commit_hit``) is tied low, so a miss of a line that is still in the table is not held back and its ReadUnique can go out
-     - the ``fill_table`` run fails in its induction step on ``h_table`` (15 s)
+     - ``commit_blocked_o`` of the table is tied low, so a miss of a line that is still in the table is not held back and its ReadUnique can go out
+     - the ``fill_table`` run fails in its induction step on ``h_table`` (40 s)
    * - ``pick_keeps_pending``
      - the MSHR file leaves a picked slot pending, so one miss can be picked and requested a second time
-     - ``h_pending`` fails at step 5 of a bounded run (depth 8, 216 s)
+     - ``h_pending`` fails at step 4 of a bounded run (depth 8, 94 s)
    * - ``move_keeps_candidate``
      - the candidate stays valid after it moves to the request register, so it can move again and send a second ReadUnique for one miss
-     - ``h_candidate`` fails at step 6 of a bounded run of the fill path step (depth 8, 128 s). The ``fill_path`` run on the same copy fails in its induction step on ``h_candidate``.
+     - ``h_candidate`` and ``h_owed_single`` fail at step 5 of a bounded run (depth 8, 370 s). The ``fill_path`` run on the same copy fails in its induction step on ``h_candidate``.
 
 Concurrent checkers
 ===================
@@ -442,7 +442,7 @@ The harness keeps its own directory of the tracked set. The twins read the direc
 
 The helpers are written as functions of the values sampled at the clock edge, so they run once per cycle. As combinational logic they ran on every change of the directory and made the fill engine unit test 3.7 times slower. The functions still double it. Seed 1 of the unit test took 71.5 s of CPU against 35.8 s without the twins, run one after the other on the loaded machine, and Verilator wrote 76.8 MB of C++ against 65.7 MB.
 
-The fill engine unit test passes with every twin on, on its three seeds (12,642,908 checks, none failed), and so do the 80 top-level tests of ``dv/run_tests.sh``, which bind the same checker. We planted four faults in copies of the RTL in a build folder, never in ``rtl``, and ran the fill engine unit test on each copy. Every seed stopped on the expected twin before any other check failed.
+The fill engine unit test passes with every twin on, on its three seeds (12,642,840 checks, none failed), and so do the 79 top-level tests of ``dv/run_tests.sh``, which bind the same checker. We planted four faults in copies of the RTL in a build folder, never in ``rtl``, and ran the fill engine unit test on each copy. Every seed stopped on the expected twin before any other check failed.
 
 .. list-table::
    :header-rows: 1
@@ -453,16 +453,16 @@ The fill engine unit test passes with every twin on, on its three seeds (12,642,
      - First failure, seeds 1, 2 and 3
    * - ``pick_keeps_pending``
      - the MSHR file leaves a picked slot pending
-     - ``a_h_pending`` in cycle 9, 9 and 9
+     - ``a_h_pending`` in cycle 8, 8 and 8
    * - ``move_keeps_candidate``
      - the candidate stays valid after it moves to the request register
-     - ``a_h_candidate`` in cycle 11, 14 and 11
+     - ``a_h_candidate`` in cycle 10, 428 and 10
    * - ``table_not_blocking``
-     - the table's match for a victim grant (``commit_hit``) is tied low
-     - ``a_h_table`` in cycle 8,094, 8,084 and 8,113
+     - ``commit_blocked_o`` of the table is tied low
+     - ``a_h_table`` in cycle 8,088, 8,092 and 8,101
    * - ``count_drops_recall``
      - the table count leaves out an accepted recall write-back
-     - ``a_h_count`` in cycle 127, 175 and 97
+     - ``a_h_count`` in cycle 100, 75 and 123
 
 The first three are the faults of ``dv/formal/planted.sh``. The proof catches ``table_not_blocking`` in its induction step only, and the unit test reaches it from reset.
 

@@ -8,10 +8,10 @@ module zam_fill_mshr
     // NEW LINES
     input logic                             commit_valid_i,
     input zam_slot_t                        commit_slot_i,
-    input logic                             commit_blocked_i,          // a cycle after the commit
+    input logic                             commit_blocked_i,
     input logic                             refill_valid_i,
     input zam_slot_t                        refill_slot_i,
-    input logic                             refill_blocked_i,          // a cycle after the refill
+    input logic                             refill_blocked_i,
     input logic                             unblock_valid_i,
     input zam_slot_t                        unblock_slot_i,
     input logic           [ZAM_RECALLS-1:0] recall_block_valid_i,
@@ -52,10 +52,6 @@ module zam_fill_mshr
 );
 
   // WAITING LINES
-  logic commit_valid_q;  // new line from the cycle before
-  zam_slot_t commit_slot_q;
-  logic refill_valid_q;
-  zam_slot_t refill_slot_q;
   logic [ZAM_SLOTS-1:0] pending_q;
   logic [ZAM_SLOTS-1:0] table_wait_q;  // held back by a write-back entry
   logic [ZAM_SLOTS-1:0] recall_wait_q;  // held back by a recall
@@ -180,25 +176,6 @@ module zam_fill_mshr
     block_line_addr_q <= recall_block_line_addr_i;
   end
 
-  // NEW LINES
-  // A new line starts to wait one cycle after its commit or refill, when the
-  // table's blocked flag for it arrives, so it is never picked ahead of that
-  // flag.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      commit_valid_q <= 1'b0;
-      refill_valid_q <= 1'b0;
-    end else begin
-      commit_valid_q <= commit_valid_i;
-      refill_valid_q <= refill_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    commit_slot_q <= commit_slot_i;
-    refill_slot_q <= refill_slot_i;
-  end
-
   // WAITING STATE
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -212,22 +189,20 @@ module zam_fill_mshr
       if (pick) begin
         pending_q[pick_slot] <= 1'b0;
       end
+      if (unblock_valid_i) begin
+        table_wait_q[unblock_slot_i] <= 1'b0;
+      end
       if (candidate_recalled) begin
         pending_q[candidate_slot_q] <= 1'b1;
         recall_wait_q[candidate_slot_q] <= 1'b1;
       end
-      if (commit_valid_q) begin
-        pending_q[commit_slot_q] <= 1'b1;
-        table_wait_q[commit_slot_q] <= commit_blocked_i;
+      if (commit_valid_i) begin
+        pending_q[commit_slot_i] <= 1'b1;
+        table_wait_q[commit_slot_i] <= commit_blocked_i;
       end
-      if (refill_valid_q) begin
-        pending_q[refill_slot_q] <= 1'b1;
-        table_wait_q[refill_slot_q] <= refill_blocked_i;
-      end
-      // The entry that blocks a new line is recorded in the commit cycle, so
-      // its acknowledge can come with the blocked flag and must win over it.
-      if (unblock_valid_i) begin
-        table_wait_q[unblock_slot_i] <= 1'b0;
+      if (refill_valid_i) begin
+        pending_q[refill_slot_i] <= 1'b1;
+        table_wait_q[refill_slot_i] <= refill_blocked_i;
       end
     end
   end

@@ -19,11 +19,11 @@ module zam_fill_table
     input  logic           commit_valid_i,
     input  zam_line_addr_t commit_line_addr_i,
     input  zam_slot_t      commit_slot_i,
-    output logic           commit_blocked_o,    // a cycle after the commit
+    output logic           commit_blocked_o,
     input  logic           refill_valid_i,
     input  zam_line_addr_t refill_line_addr_i,
     input  zam_slot_t      refill_slot_i,
-    output logic           refill_blocked_o,    // a cycle after the refill
+    output logic           refill_blocked_o,
     output logic           unblock_valid_o,
     output zam_slot_t      unblock_slot_o,
 
@@ -78,10 +78,6 @@ module zam_fill_table
   logic           [  ZAM_WB_TAG_W-1:0] last_free;
   logic           [  ZAM_WB_TAG_W-1:0] commit_index;
   logic           [  ZAM_WB_TAG_W-1:0] refill_index;
-  logic                                commit_hit;
-  logic                                refill_hit;
-  logic                                commit_blocked_q;
-  logic                                refill_blocked_q;
   logic                                victim_tag_found;
   logic                                recall_tag_found;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -169,27 +165,9 @@ module zam_fill_table
     end
   end
 
-  assign commit_hit   = |commit_match;
-  assign refill_hit   = |refill_match;
+  assign commit_blocked_o = |commit_match;
+  assign refill_blocked_o = |refill_match;
   assign lookup_hit_o = |lookup_match;
-
-  // BLOCKED FLAGS
-  // The flags leave from flops, a cycle after the commit or refill, to keep
-  // the line compare off the path into the MSHR file. The blocking entry is
-  // recorded in the commit cycle itself, so an acknowledge in the next cycle
-  // already unblocks the slot.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      commit_blocked_q <= 1'b0;
-      refill_blocked_q <= 1'b0;
-    end else begin
-      commit_blocked_q <= commit_valid_i & commit_hit;
-      refill_blocked_q <= refill_valid_i & refill_hit;
-    end
-  end
-
-  assign commit_blocked_o = commit_blocked_q;
-  assign refill_blocked_o = refill_blocked_q;
 
   // ENTRIES
   always_ff @(posedge clk_i) begin
@@ -207,10 +185,10 @@ module zam_fill_table
       if (recall_valid_i) begin
         valid_q[recall_tag_o] <= 1'b1;
       end
-      if (commit_valid_i && commit_hit) begin
+      if (commit_valid_i && commit_blocked_o) begin
         block_valid_q[commit_index] <= 1'b1;
       end
-      if (refill_valid_i && refill_hit) begin
+      if (refill_valid_i && refill_blocked_o) begin
         block_valid_q[refill_index] <= 1'b1;
       end
     end
@@ -223,10 +201,10 @@ module zam_fill_table
     if (recall_valid_i) begin
       line_addr_q[recall_tag_o] <= recall_line_addr_i;
     end
-    if (commit_valid_i && commit_hit) begin
+    if (commit_valid_i && commit_blocked_o) begin
       block_slot_q[commit_index] <= commit_slot_i;
     end
-    if (refill_valid_i && refill_hit) begin
+    if (refill_valid_i && refill_blocked_o) begin
       block_slot_q[refill_index] <= refill_slot_i;
     end
   end

@@ -22,9 +22,9 @@ done
 # text, the sby mode and depth, the harness parameters and the check that
 # must fail, separated by @. The original text must occur exactly once.
 faults=(
-  "table_not_blocking@zam_fill_table.sv@assign commit_hit   = |commit_match;@assign commit_hit   = 1'b0;@prove 1@-G STEP=5 -G GROUP=0@h_table"
+  "table_not_blocking@zam_fill_table.sv@assign commit_blocked_o = |commit_match;@assign commit_blocked_o = 1'b0;@prove 1@-G STEP=5 -G GROUP=0@h_table"
   "pick_keeps_pending@zam_fill_mshr.sv@pending_q[pick_slot] <= 1'b0;@pending_q[pick_slot] <= 1'b1;@bmc 8@-G CHECK_ALL=1@h_pending"
-  "move_keeps_candidate@zam_fill_mshr.sv@end else if (move || candidate_recalled) begin@end else if (candidate_recalled) begin@bmc 8@-G STEP=2@h_candidate"
+  "move_keeps_candidate@zam_fill_mshr.sv@end else if (move || candidate_recalled) begin@end else if (candidate_recalled) begin@bmc 8@-G CHECK_ALL=1@h_candidate"
 )
 
 sources=(
@@ -55,11 +55,9 @@ run_fault() {
   fi
 
   # RUN
-  # A bounded run starts from reset, so its failure is a real trace. It
-  # asserts every check of the harness, or the checks of one step where the
-  # whole set keeps the solver too long, and the checks that fail first name
-  # the rule that the fault breaks. A proof run is the run of the helper that
-  # the fault breaks.
+  # A bounded run asserts every check of the harness from reset, so the
+  # checks that fail first name the rule that the fault breaks. A proof run
+  # is the run of the helper that the fault breaks.
   {
     printf '[options]\nmode %s\ndepth %s\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n' $mode
     printf 'read_slang --no-implicit-memories %s --top zam_fill_fv %s zam_fill_fv.sv\n' \

@@ -246,14 +246,8 @@ module zam_fill_fv
   logic     [ ZAM_WAYS-1:0] way_has_line;  // way holds the tracked line in any state
   logic     [ ZAM_WAYS-1:0] way_held;  // valid or draining
   logic     [ ZAM_WAYS-1:0] way_pending;
-  logic     [ ZAM_WAYS-1:0] set_pending;  // waiting in the MSHR file or arriving
+  logic     [ ZAM_WAYS-1:0] set_pending;
   logic     [ ZAM_WAYS-1:0] set_table_wait;
-  logic     [ ZAM_WAYS-1:0] mshr_pending;
-  logic     [ ZAM_WAYS-1:0] mshr_table_wait;
-  logic     [ ZAM_WAYS-1:0] commit_arriving;  // committed in the cycle before
-  logic     [ ZAM_WAYS-1:0] refill_arriving;
-  logic     [ ZAM_WAYS-1:0] way_arriving;
-  logic     [ ZAM_WAYS-1:0] way_arriving_blocked;
   logic     [ ZAM_WAYS-1:0] set_refill_owed;
   logic     [ZAM_SLOTS-1:0] refill_owed_q;  // released with a refill, request not yet taken
   logic                     set_unique;  // no two ways of the set hold one line
@@ -329,24 +323,8 @@ module zam_fill_fv
     end
   end
 
-  // The MSHR file takes a new line one cycle after its commit or refill,
-  // together with the table's blocked flag. The helpers count such a line as
-  // waiting already, and as held back by the table when the flag is set.
-  assign mshr_pending = u_mshr.pending_q[tracked_set*ZAM_WAYS+:ZAM_WAYS];
-  assign mshr_table_wait = u_mshr.table_wait_q[tracked_set*ZAM_WAYS+:ZAM_WAYS];
-
-  for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_arrive
-    assign commit_arriving[way] = u_mshr.commit_valid_q
-        && u_mshr.commit_slot_q == {tracked_set, ZAM_WAY_W'(way)};
-    assign refill_arriving[way] = u_mshr.refill_valid_q
-        && u_mshr.refill_slot_q == {tracked_set, ZAM_WAY_W'(way)};
-  end
-
-  assign way_arriving = commit_arriving | refill_arriving;
-  assign way_arriving_blocked = (commit_arriving & {ZAM_WAYS{u_table.commit_blocked_q}})
-      | (refill_arriving & {ZAM_WAYS{u_table.refill_blocked_q}});
-  assign set_pending = mshr_pending | way_arriving;
-  assign set_table_wait = mshr_table_wait | way_arriving_blocked;
+  assign set_pending = u_mshr.pending_q[tracked_set*ZAM_WAYS+:ZAM_WAYS];
+  assign set_table_wait = u_mshr.table_wait_q[tracked_set*ZAM_WAYS+:ZAM_WAYS];
   assign set_refill_owed = refill_owed_q[tracked_set*ZAM_WAYS+:ZAM_WAYS];
 
   for (genvar way = 0; way < ZAM_WAYS; way++) begin : g_way
@@ -600,10 +578,10 @@ module zam_fill_fv
 
   always_ff @(posedge clk_i) begin
     for (int way = 0; way < ZAM_WAYS; way++) begin
-      if (commit && u_table.commit_hit && victim_slot == {tracked_set, ZAM_WAY_W'(way)}) begin
+      if (commit && commit_blocked && victim_slot == {tracked_set, ZAM_WAY_W'(way)}) begin
         blocker_q[way] <= u_table.commit_index;
       end
-      if (refill_accept && u_table.refill_hit && refill_slot == {tracked_set, ZAM_WAY_W'(way)}) begin
+      if (refill_accept && refill_blocked && refill_slot == {tracked_set, ZAM_WAY_W'(way)}) begin
         blocker_q[way] <= u_table.refill_index;
       end
     end
@@ -646,7 +624,6 @@ module zam_fill_fv
   logic [ZAM_WAYS-1:0] way_in_mshr;
   logic [ZAM_WAYS-1:0] way_legal;
   logic [ZAM_WAYS-1:0] helper_pending;
-  logic [ZAM_WAYS-1:0] helper_arrive;
   logic [ZAM_WAYS-1:0] helper_wait;
   logic [ZAM_WAYS-1:0] helper_wait_line;
   logic [ZAM_WAYS-1:0] helper_candidate;
@@ -681,11 +658,8 @@ module zam_fill_fv
     assign helper_pending[way] = way_legal[way]
         && (!set_pending[way] || (way_state_q[way] == ZAM_SLOT_NEED_FILL && !way_in_mshr[way]
             && !way_candidate[way] && !set_refill_owed[way]));
-    assign helper_arrive[way] = !way_arriving[way] || (way_state_q[way] == ZAM_SLOT_NEED_FILL
-        && !mshr_pending[way] && !(commit_arriving[way] && refill_arriving[way]));
-    assign helper_wait[way] = (!set_table_wait[way] || (set_pending[way]
-        && u_table.block_valid_q[blocker_q[way]] && u_table.block_slot_q[blocker_q[way]] == slot))
-        && (!way_arriving[way] || !mshr_table_wait[way]);
+    assign helper_wait[way] = !set_table_wait[way] || (set_pending[way]
+        && u_table.block_valid_q[blocker_q[way]] && u_table.block_slot_q[blocker_q[way]] == slot);
     assign helper_wait_line[way] = !set_table_wait[way] || (entry_valid[blocker_q[way]]
         && entry_line_addr[blocker_q[way]] == {way_tag_q[way], tracked_set});
     assign helper_candidate[way] = !way_candidate[way]
@@ -801,8 +775,8 @@ module zam_fill_fv
             || u_victim.free_any[u_victim.advance_q][u_victim.way[u_victim.advance_q]]);
         c_victim_entry : assert (!victim_alloc || !entry_valid[victim_tag]);
         c_recall_entry : assert (!recall_accept || !entry_valid[recall_tag]);
-        c_commit_index : assert (!u_table.commit_hit || u_table.commit_match[u_table.commit_index]);
-        c_refill_index : assert (!u_table.refill_hit || u_table.refill_match[u_table.refill_index]);
+        c_commit_index : assert (!commit_blocked || u_table.commit_match[u_table.commit_index]);
+        c_refill_index : assert (!refill_blocked || u_table.refill_match[u_table.refill_index]);
         c_mshr_free : assert (!u_mshr.free_found || !mshr_valid[u_mshr.free_tag]);
       end
 
@@ -817,7 +791,6 @@ module zam_fill_fv
       `ZAM_FV_CHECK(2, h_set_unique, set_unique)
       `ZAM_FV_CHECK(2, h_snapshot, helper_snapshot == '1)
       `ZAM_FV_CHECK(2, h_pending, helper_pending == '1)
-      `ZAM_FV_CHECK(2, h_arrive, helper_arrive == '1)
       `ZAM_FV_CHECK(2, h_candidate, helper_candidate == '1)
       `ZAM_FV_CHECK(2, h_mshr, helper_mshr == '1)
       `ZAM_FV_CHECK(2, h_refill, helper_refill == '1)

@@ -141,10 +141,6 @@ module zam_fill_engine_chk
     input logic           [    ZAM_MSHR_W-1:0]                mshr_free_tag,
     input logic           [     ZAM_SLOTS-1:0]                pending,
     input logic           [     ZAM_SLOTS-1:0]                table_wait,
-    input logic                                               arrive_commit_valid,
-    input zam_slot_t                                          arrive_commit_slot,
-    input logic                                               arrive_refill_valid,
-    input zam_slot_t                                          arrive_refill_slot,
     input zam_slot_t                                          candidate_slot,
     input zam_line_addr_t                                     candidate_line_addr,
     input logic           [     SNAPSHOTS-1:0][ ZAM_WAYS-1:0] victim_free_any,
@@ -157,8 +153,6 @@ module zam_fill_engine_chk
     input zam_tag_t       [     SNAPSHOTS-1:0][ ZAM_WAYS-1:0] snap_tag,
     input logic                                               commit_blocked,
     input logic                                               refill_blocked,
-    input logic                                               table_commit_hit,
-    input logic                                               table_refill_hit,
     input logic           [ZAM_WB_ENTRIES-1:0]                table_commit_match,
     input logic           [  ZAM_WB_TAG_W-1:0]                table_commit_index,
     input logic           [ZAM_WB_ENTRIES-1:0]                table_refill_match,
@@ -821,10 +815,10 @@ module zam_fill_engine_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit && table_commit_hit) begin
+    if (commit && commit_blocked) begin
       blocker_q[slot] <= table_commit_index;
     end
-    if (refill_accept && table_refill_hit) begin
+    if (refill_accept && refill_blocked) begin
       blocker_q[refill_req_slot_i] <= table_refill_index;
     end
     if (victim_alloc) begin
@@ -998,18 +992,6 @@ module zam_fill_engine_chk
       return 1'b0;
     end
     return !request || zam_tag_of(request_line) == tags[request_at];
-  endfunction
-
-  // A new line of the cycle before is need-fill and not yet pending.
-  function automatic logic arrive_kept(slot_states_t states, slot_bits_t arriving,
-                                       slot_bits_t pending_now);
-    /*verilator no_inline_task*/
-    for (int index = 0; index < ZAM_SLOTS; index++) begin
-      if (arriving[index] && (states[index] != ZAM_SLOT_NEED_FILL || pending_now[index])) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
   endfunction
 
   function automatic logic refill_kept(slot_bits_t owed_refill, slot_states_t states);
@@ -1186,31 +1168,6 @@ module zam_fill_engine_chk
     return 1'b1;
   endfunction
 
-  // New lines of the cycle before
-  // The MSHR file takes a new line one cycle after its commit or refill,
-  // with the table's blocked flag. The helpers count such a line as waiting
-  // already, and as held back by the table when the flag is set.
-  slot_bits_t arriving;
-  slot_bits_t arriving_blocked;
-  slot_bits_t waiting;
-  slot_bits_t waiting_table;
-
-  always_comb begin
-    arriving = '0;
-    arriving_blocked = '0;
-    if (arrive_commit_valid) begin
-      arriving[arrive_commit_slot] = 1'b1;
-      arriving_blocked[arrive_commit_slot] = commit_blocked;
-    end
-    if (arrive_refill_valid) begin
-      arriving[arrive_refill_slot] = 1'b1;
-      arriving_blocked[arrive_refill_slot] = refill_blocked;
-    end
-  end
-
-  assign waiting = pending | arriving;
-  assign waiting_table = table_wait | arriving_blocked;
-
   // Choices land on a requester
   a_c_pick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mshr_pick |-> mshr_eligible[mshr_pick_slot]);
@@ -1228,11 +1185,11 @@ module zam_fill_engine_chk
 
   a_c_commit_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_commit_hit |-> table_commit_match[table_commit_index]);
+      commit_blocked |-> table_commit_match[table_commit_index]);
 
   a_c_refill_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      table_refill_hit |-> table_refill_match[table_refill_index]);
+      refill_blocked |-> table_refill_match[table_refill_index]);
 
   a_c_mshr_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1285,13 +1242,8 @@ module zam_fill_engine_chk
 
   a_h_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_kept(
-      state, waiting, in_mshr, candidate_valid, candidate_slot, refill_owed
+      state, pending, in_mshr, candidate_valid, candidate_slot, refill_owed
   ));
-
-  a_h_arrive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_kept(
-      state, arriving, pending
-  ) && !(arrive_commit_valid && arrive_refill_valid && arrive_commit_slot == arrive_refill_slot));
 
   a_h_candidate :
   assert property (@(posedge clk_i) disable iff (!rst_ni) candidate_kept(
@@ -1317,17 +1269,17 @@ module zam_fill_engine_chk
   // Table waits
   a_h_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_kept(
-      waiting_table, waiting, blocker_q, table_block_valid, table_block_slot
-  ) && (arriving & table_wait) == '0);
+      table_wait, pending, blocker_q, table_block_valid, table_block_slot
+  ));
 
   a_h_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_kept(
-      table_block_valid, table_block_slot, waiting_table, blocker_q
+      table_block_valid, table_block_slot, table_wait, blocker_q
   ));
 
   a_h_wait_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wait_line_kept(
-      waiting_table, blocker_q, table_valid, table_line_addr, tag
+      table_wait, blocker_q, table_valid, table_line_addr, tag
   ));
 
   // Owed and open lines
@@ -1337,7 +1289,7 @@ module zam_fill_engine_chk
       read_owed_line_q,
       state,
       tag,
-      waiting,
+      pending,
       candidate_valid,
       candidate_line_addr,
       lrq_valid_o,
@@ -1346,7 +1298,7 @@ module zam_fill_engine_chk
 
   a_h_owed_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) owed_single(
-      state, tag, waiting, candidate_valid, candidate_line_addr, lrq_valid_o, lrq_addr_o
+      state, tag, pending, candidate_valid, candidate_line_addr, lrq_valid_o, lrq_addr_o
   ));
 
   a_h_open :
@@ -1357,7 +1309,7 @@ module zam_fill_engine_chk
   // Table entries of every line
   a_h_table :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_kept(
-      entry_kept_q, entry_line_q, state, tag, refill_owed, waiting_table
+      entry_kept_q, entry_line_q, state, tag, refill_owed, table_wait
   ));
 
   a_h_table_line :
@@ -1498,10 +1450,6 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .mshr_free_tag        (u_mshr.free_tag),
     .pending              (u_mshr.pending_q),
     .table_wait           (u_mshr.table_wait_q),
-    .arrive_commit_valid  (u_mshr.commit_valid_q),
-    .arrive_commit_slot   (u_mshr.commit_slot_q),
-    .arrive_refill_valid  (u_mshr.refill_valid_q),
-    .arrive_refill_slot   (u_mshr.refill_slot_q),
     .candidate_slot       (u_mshr.candidate_slot_q),
     .candidate_line_addr  (u_mshr.candidate_line_addr_q),
     .victim_free_any      (u_victim.free_any),
@@ -1514,8 +1462,6 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .snap_tag             ({u_victim.snap_q[1].tag, u_victim.snap_q[0].tag}),
     .commit_blocked       (commit_blocked),
     .refill_blocked       (refill_blocked),
-    .table_commit_hit     (u_table.commit_hit),
-    .table_refill_hit     (u_table.refill_hit),
     .table_commit_match   (u_table.commit_match),
     .table_commit_index   (u_table.commit_index),
     .table_refill_match   (u_table.refill_match),

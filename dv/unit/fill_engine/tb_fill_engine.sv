@@ -312,7 +312,6 @@ module tb_fill_engine #(
   zam_line_addr_t tag_line[ZAM_WB_ENTRIES];
   ack_item_t ack_queue[$];
   bit ack_presenting;
-  bit ack_hold;  // a directed case holds the acknowledges back
   bit report_due;
   int report_tag;
   zam_line_addr_t report_line;
@@ -526,7 +525,6 @@ module tb_fill_engine #(
     for (int tag = 0; tag < ZAM_WB_ENTRIES; tag++) tag_in_use[tag] = 1'b0;
     ack_queue.delete();
     ack_presenting = 1'b0;
-    ack_hold = 1'b0;
     report_due = 1'b0;
     poison_line_queue.delete();
     poison_word_queue.delete();
@@ -841,7 +839,7 @@ module tb_fill_engine #(
     end
 
     // acknowledges
-    if (!ack_presenting && !ack_hold && ack_queue.size() != 0 && ack_queue[0].due <= cycle) begin
+    if (!ack_presenting && ack_queue.size() != 0 && ack_queue[0].due <= cycle) begin
       ack_presenting = 1'b1;
     end
     lwa_valid = ack_presenting;
@@ -1807,59 +1805,6 @@ module tb_fill_engine #(
     final_checks("drain release");
   endtask
 
-  // ACKNOWLEDGE AFTER A BLOCKED MISS
-  // Line V of a full set is evicted, and a miss on V is granted in cycle c
-  // while V's write-back waits for its acknowledge, which is held back until
-  // c + 1. V's ReadUnique must go out after the acknowledge and not hang.
-  task automatic acknowledge_after_blocked_miss_case();
-    int set;
-    int slot;
-    int granted_cycle;
-    int acknowledge_cycle;
-    zam_line_addr_t evicted;
-    int table_waits_before;
-
-    apply_reset(2);
-    fill_quiet_set(set);
-    ack_hold = 1'b1;
-
-    // evict one line of the set and let its write-back through
-    request_line  = fresh_line(set);
-    request_valid = 1'b1;
-    for (int waited = 0; waited < 50 && request_valid; waited++) run(1);
-    check(!request_valid && table_count() == 1, "blocked miss: no victim");
-    if (table_count() != 1) return;
-    void'(write_backs.first(evicted));
-    for (int waited = 0; waited < 300; waited++) begin
-      if (ack_queue.size() != 0 && ack_queue[0].due < cycle) break;
-      run(1);
-    end
-    check(ack_queue.size() == 1 && ack_queue[0].due < cycle,
-          "blocked miss: write-back of the victim not received");
-
-    // miss on the evicted line, acknowledge in the next cycle
-    table_waits_before = table_waits;
-    request_line = evicted;
-    request_valid = 1'b1;
-    for (int waited = 0; waited < 50 && request_valid; waited++) run(1);
-    check(!request_valid && table_waits == table_waits_before + 1,
-          "blocked miss: miss on the line in the table not granted");
-    granted_cycle = cycle - 1;
-    ack_hold = 1'b0;
-    run(1);
-    check(!write_backs.exists(evicted), $sformatf(
-          "blocked miss: no acknowledge in the cycle after the grant in cycle %0d", granted_cycle));
-    acknowledge_cycle = cycle - 1;
-
-    // the ReadUnique follows the acknowledge
-    slot = resident[evicted];
-    for (int waited = 0; waited < 50 && waiting_read[slot]; waited++) run(1);
-    check(!waiting_read[slot], $sformatf(
-          "blocked miss: no ReadUnique after the acknowledge in cycle %0d", acknowledge_cycle));
-    drain(300);
-    final_checks("blocked miss");
-  endtask
-
   initial begin
     int seed;
     int length;  // random phases are this many times their CI length
@@ -2042,7 +1987,6 @@ module tb_fill_engine #(
     append_meets_free_case(1'b0);
     append_meets_free_case(1'b1);
     drain_release_case();
-    acknowledge_after_blocked_miss_case();
 
     check(grants > 1000 && victims > 500, "too few victims");
     check(table_waits > 10, "no ReadUnique held back by the table");
