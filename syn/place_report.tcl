@@ -98,26 +98,27 @@ proc end_unit {object side} {
   return $unit
 }
 
-array set count {}
-array set worst {}
+array set unit_count {}
+array set unit_worst {}
 foreach path $failing {
   set key "[end_unit [get_property $path startpoint] input]>[end_unit [get_property $path endpoint] output]"
   set slack [get_property $path slack]
-  if {![info exists count($key)]} {
-    set count($key) 0
-    set worst($key) $slack
+  if {![info exists unit_count($key)]} {
+    set unit_count($key) 0
+    set unit_worst($key) $slack
   }
-  incr count($key)
-  if {$slack < $worst($key)} {
-    set worst($key) $slack
+  incr unit_count($key)
+  if {$slack < $unit_worst($key)} {
+    set unit_worst($key) $slack
   }
 }
 puts "FAILING_BY_UNITS"
 puts [format "%9s %9s  %s" worst_ps endpoints units]
-foreach key [lsort -command {apply {{a b} {
-  upvar 1 worst worst
-  expr {$worst($a) < $worst($b) ? -1 : ($worst($a) > $worst($b) ? 1 : 0)}
-}}} [array names count]] {
-  puts [format "%9.1f %9d  %s" $worst($key) $count($key) $key]
+set rows {}
+foreach key [array names unit_count] {
+  lappend rows [list $unit_worst($key) $unit_count($key) $key]
+}
+foreach row [lsort -real -index 0 $rows] {
+  puts [format "%9.1f %9d  %s" {*}$row]
 }
 puts "END_FAILING_BY_UNITS"
