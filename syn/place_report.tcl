@@ -98,6 +98,10 @@ proc end_unit {object side} {
   return $unit
 }
 
+# The path list of the failing count is stale after the search above, so the
+# failing paths are found again here.
+set failing [find_timing_paths -path_delay max -corner WC -slack_max 0 \
+               -group_path_count 1000000 -endpoint_path_count 1]
 array set unit_count {}
 array set unit_worst {}
 foreach path $failing {
