@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Row 23 was found by a review of the move of the poisoned-fill reports into the fill engine, in queue logic that the move carried over unchanged. Rows 24 and 25 were found by a review of the third append cycle and of the merge rule that came with it, and both are faults of the text only. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``) and the unit syntheses (``syn/synth.sh``).
+Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Row 23 was found by a review of the move of the poisoned-fill reports into the fill engine, in queue logic that the move carried over unchanged. Rows 24 and 25 were found by a review of the third append cycle and of the merge rule that came with it, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test and a review of a registered blocked flag in the pending-write-back table, which was then taken out. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``) and the unit syntheses (``syn/synth.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -148,3 +148,13 @@ Each fault below was shown with a concrete case against the architecture before 
      - wrong text
      - The text says the copies agree from the first reset on, and names the checker bound to ``zam_top`` for the block.
      - Tracker checker (``a_slot_valid_copy``, disabled in reset). Checker ``zam_recall_block_chk``.
+   * - 28
+     - Write-back staging registers its recall force match (``forced_q``) and builds the forced bank requests from it. The assertion added with it checked that a forced request names a valid buffer with a read waiting, which the request's own definition already contains, so it held whatever the force logic did.
+     - missing check
+     - The checker matches the force again from the ports one cycle back and asserts that a bank with such a victim still waiting grants no other readout. The review worked eight further cases (force of one or two cycles, last read in the force cycle, buffer reuse, two forces, bubble timing, reset, full staging, victim not staged) and found no design fault.
+     - Fill engine checker ``a_forced_read_first``, which fails at cycle 175,795 of the fill engine unit test, seed 1, on a copy with the forced requests tied off. Top-level tests ``recall_forced_staging`` (21 cycles at most over 12 recalls) and ``recall_latency``.
+   * - 29
+     - The pending-write-back table sent its commit and refill blocked flags from flops, and the MSHR file took a new line one cycle after its commit. No ordering fault was found, but each miss reached its ReadUnique one cycle later, and when the queue of waiting lines ran empty under holds the fill engine bench's miss stream with 90 % of the bank ports fell to 0.7795 against its 0.78 floor (row 9).
+     - missed target
+     - The register was taken out. The flags are combinational again, and the input-to-output path of the table's own layout stays open (Synthesis, section Units without a pass).
+     - Fill engine unit test, phase "miss stream, 90% ports", seeds 1 to 3.
