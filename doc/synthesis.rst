@@ -336,49 +336,54 @@ A run of the tracker before it kept its own line-valid and recall-block flops wa
 Whole block, placed
 -------------------
 
-``syn/place.sh <work folder>`` takes the flat netlist of ``zam_top`` through the flow's floorplan and placement at 40 % core utilization, like most units, so that its wire lengths compare with theirs. Timing-driven and routability-driven global placement are off, because each runs the resizer or the global router again inside the placer loop, which on the whole block costs hours and several GB more, so placement follows wire length only. abc buffers every net of high fanout as a chain of BUFx2 with ten loads each, and timing-driven placement would remove those buffers first. Without it the script removes them at the floorplan (``REMOVE_ABC_BUFFERS=1``), and the resizer buffers the nets again after global placement. The script then times the placed block at WC with parasitics estimated from placement (``syn/place_report.tcl``) and reports the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with the units of their registers, and the run time and peak memory of every step. It fails when the flow fails, when a figure is missing or when setup slack at WC is negative. No clock tree is built, so hold is not checked. The flow synthesizes again only when the RTL, the libraries or the SDC are newer than its netlist.
+``syn/place.sh <work folder>`` takes the flat netlist of ``zam_top`` through the flow's floorplan and placement at 40 % core utilization, like most units, so that its wire lengths compare with theirs. Timing-driven and routability-driven global placement are off, because each runs the resizer or the global router again inside the placer loop, which on the whole block costs hours and several GB more, so placement follows wire length only. abc buffers every net of high fanout as a chain of BUFx2 with ten loads each, and the script removes those buffers at the floorplan (``REMOVE_ABC_BUFFERS=1``).
 
-The run below (``make place``, NUM_CORES=4) is of the RTL with the tracker's third append cycle, before the tracker kept its own line-valid and recall-block flops and before the reset copies (Architecture, sections Issue and Clock and reset), with the netlist of the flat run under Whole block. It fails.
+The resize step after global placement then buffers the block again. Without a fan-out limit it repairs slew and capacitance only, and on a net of high fanout it strings slew buffers along the wire instead of building a tree (fifteen BUFx6f in a row on the worst path of an earlier run). ``syn/place_fanout.tcl``, which the flow sources before that step (``PRE_RESIZE_TCL``), sets a limit of 24 loads, about what abc gives a net in the unit runs, so every larger net gets a buffer tree.
 
-======================================  ==========
+The script times the buffered block at WC with placement parasitics (``syn/place_report.tcl``), repairs setup with ``repair_timing`` on that database with an ideal clock (``syn/place_repair.tcl``), legalizes the placement and times it again. Each report gives the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with their units, and every failing endpoint grouped by the units of its path's start and end. The run time and peak memory of every step follow. The script fails when the flow fails, when a figure or section is missing or when setup slack at WC is negative after the repair. No clock tree is built, so hold is not checked.
+
+The run below (``make place``, NUM_CORES=4) is of the netlist of the flat run under Whole block, that is of the shipped RTL before write-back staging registered its force match (Port paths). The directory lookup and the combiner's sign extension changed after it too, but both were proven equal to the placed form. It fails.
+
+======================================  =============
 Figure                                  Value
-======================================  ==========
-Cells after placement                   385,477
-Worst setup slack, WC (ps)              -1,126.7
-Total negative slack, WC (ps)           -6,944,365.4
-Failing endpoints                       21,946
-from the reset register                 10,811
-from an input port                      6,989
-from another register                   4,146
-======================================  ==========
+======================================  =============
+Cells after the resize step             383,005
+Buffers inserted by the resize step     24,655 in 4,734 nets
+Nets over the fan-out limit             2,712
+Worst setup slack, WC (ps)              -1,636.9
+Total negative slack, WC (ps)           -10,662,666.7
+Failing endpoints                       24,326
+Floorplan and placement                 65 minutes, peak 3.9 GB
+======================================  =============
 
-The failing endpoints group by the units at the two ends of their worst path as below, from a grouping of all failing paths on the placed database. The units between the ends are not named, because abc and the resizer name their cells without the hierarchy.
+The setup repair did not end. It set out to repair all 24,326 endpoints, one at a time from the worst, and after 20 minutes had taken 2,300 of them, with the worst slack in its progress log at -428.6 ps. At that rate the first pass alone would have taken several hours, so it was stopped. It wrote no database, so there is no report after repair, and the repair counts as not run.
 
-=======================================================  ========  =========
-Start unit to end unit                                   Worst     Endpoints
-=======================================================  ========  =========
-``u_recall_engine`` to ``u_ingress``                     -1,126.7  10
-``u_recall_engine`` to ``u_tracker``                     -1,103.3  916
-reset register to ``u_line_buffer.u_directory``          -1,065.8  5,656
-inputs to ``u_fill_engine.u_table``                      -836.6    257
-``u_line_buffer.u_directory`` to ``u_tracker``           -739.9    1,267
-reset register to ``u_fill_engine.u_table``              -664.9    1,845
-inputs to ``u_fill_engine.u_mshr``                       -634.0    1,904
-``u_barrier`` to ``u_barrier``                           -539.7    1,063
-inputs to ``u_fill_engine.u_stage``                      -445.1    3,683
-reset register to the other units and the outputs        -711.0    3,310
-=======================================================  ========  =========
+The failing endpoints of the buffered block group as below by the units of their worst path's start and end. A unit is named by the first two instances of a register's name, so a path that starts or ends in ``u_tracker.u_issue`` is listed apart from one in ``u_tracker``. The units between the ends are not named, because abc and the resizer name their cells without the hierarchy.
 
-- No timing repair runs in these steps. The resizer's repair after global placement fixes slew, capacitance and wire length only, and on a net of high fanout it places slew buffers one after another along the wire (fifteen BUFx6f in a row on the worst path) instead of a tree. Paths inside one unit fail for the same reason. ``u_barrier`` to ``u_barrier`` fails by 539.7 ps here, while ``zam_barrier`` passes its own layout, which includes the flow's timing repair, with 51.9 ps of setup slack. The figures therefore measure the buffering of this step more than the logic.
-- The reset register drives the synchronous reset of every unit, about 49,660 flops, and half of the failing endpoints start there.
-- The input ports carry 30 % of the cycle and sit at the die edge, so the line-port inputs into the table, the MSHR file and the staging buffers fail on wire and buffering alone.
-- The worst register paths cross units within the cycle. A state bit of the recall engine reaches the append stages of the tracker and the ingress queues through the release correction of the lookup, and the directory state reaches the chain head and the ready flops through the issue pick.
+===========================================================  ========  =========
+Start to end                                                 Worst     Endpoints
+===========================================================  ========  =========
+inputs to ``u_line_buffer.u_directory``                      -1,636.9  256
+inputs to ``u_fill_engine.u_stage``                          -1,566.6  3,551
+``u_recall_engine`` to ``u_tracker``                         -1,465.3  793
+``u_fill_engine.u_stage`` to ``u_fill_engine.u_stage``       -1,227.5  1,270
+``u_tracker`` to ``u_tracker.u_issue``                       -1,170.1  384
+inputs to ``u_fill_engine.u_mshr``                           -1,145.2  2,046
+``u_fill_engine.u_mshr`` to ``u_fill_engine.u_mshr``         -957.2    35
+``u_line_buffer.u_rmw`` to ``u_line_buffer.u_rmw``           -932.1    212
+``u_fill_engine.u_wb_stage`` to ``u_fill_engine.u_lanes``    -855.6    374
+inputs to ``u_ingress``                                      -844.3    422
+``u_tracker`` to ``u_tracker.u_chain``                       -842.7    2,756
+``u_fill_engine.u_victim`` to ``u_line_buffer.u_directory``  -562.8    4,624
+===========================================================  ========  =========
 
-An earlier run of this target, on the RTL before the third append cycle and with abc's buffer chains kept, gave -1,066.7 ps and 8,538 failing endpoints.
+- The reset copies answered the reset group. Before them, 10,811 failing endpoints started at the single reset register. Now the worst path from a reset copy fails by 272.6 ps, into ``u_tracker.u_issue``.
+- The line-port inputs into the directory's poison bits, the staging buffers and the MSHR file fail by 1.1 to 1.6 ns. They carry 30 % of the cycle and enter at the die edge, far from most of their loads.
+- Inside fill staging, a buffer's valid flag fails by up to 1,520.7 ps into the data registers (``valid_q[4]`` to ``data_q``). Its unit layouts time the data select at 16-bit words or with four buffers only, and this path spans the full 16 buffers of 64-bit words.
+- The recall engine still reaches the tracker within the cycle through the lookup's release correction, and the tracker's own paths into its issue and chain units fail on wire length, although the tracker passes its own layout.
+- The buffering made the worst slack worse than the earlier run without a fan-out limit (-1,126.7 ps and 21,946 endpoints, on the RTL before the reset copies), so a buffer tree alone does not close these paths.
 
-The shipped RTL answers two of these groups. Every layout unit now has its own reset register, so no reset net spans the block, and the tracker's issue pick starts from tracker flops, so the directory state no longer reaches the chain head or the ready flops within the cycle. Neither has been through a placed run. The paths from the recall engine through the release correction into the tracker and the ingress queues, and the line-port inputs into the fill engine, are unchanged.
-
-The floorplan and placement took 62 minutes on a shared machine: floorplan 8.5 minutes (mostly the removal of buffers), macro placement 7.4, global placement 14.7 with its first pass, the resizer 15.1 and detailed placement 15.3. The peak was 3.8 GB, in detailed placement.
+An earlier run of this target, on the RTL before the third append cycle, with abc's buffer chains kept and without a fan-out limit, gave -1,066.7 ps and 8,538 failing endpoints.
 
 Gate-level checks
 =================
