@@ -135,7 +135,7 @@ Worst slack, input to output (ps)       433.6
 
 The block meets 450 MHz at WC before placement. The worst paths run from the fill lane tag input ``lrd1_tag_i`` into the directory's poison bits (314.2 ps, 24 levels). Between registers the worst run from the victim stage's snapshot through the directory allocation into the poison and pLRU bits (376.6 and 429.2 ps, 35 and 36 levels), inside the RMW pipeline into the FP ALU (386.2 ps), and from the directory state through the tracker's issue pick into its ready flops and the chain head (400.9 and 429.5 ps, 35 and 34 levels). The combinational cells of a flat netlist lose their unit names, so the report places no cell in a unit.
 
-A flat run of the shipped RTL (``make synth``) meets the clock with 309.0 ps worst setup slack at WC and no failing endpoint (382,154 cells, 49,830 flops, 57,536.2 um2). By path class its worst slacks are 461.5 ps from an input to an output, 328.5 ps from an input to a register, 1,015.7 ps from a register to an output and 309.0 ps between registers. A hierarchical run of the same RTL (``make synth-hier``) gives 233.1 ps (408,780 cells, 50,286 flops, 60,408.8 um2; ``u_tracker`` 39,809 cells, ``u_recall_engine`` 26,759, ``u_combiner`` 23,204, ``u_line_buffer`` 81,582 and ``u_fill_engine`` 172,821). The per-path and per-unit tables of this section are of the earlier runs. The netlists of the shipped runs were not kept, so the budgets, the placed run and the gate-level checks have not been run from them.
+A flat run of the shipped RTL before write-back staging registered its force match (``make synth``) meets the clock with 309.0 ps worst setup slack at WC and no failing endpoint (382,154 cells, 49,830 flops, 57,536.2 um2). By path class its worst slacks are 461.5 ps from an input to an output, 328.5 ps from an input to a register, 1,015.7 ps from a register to an output and 309.0 ps between registers. A hierarchical run of the same RTL (``make synth-hier``) gives 233.1 ps (408,780 cells, 50,286 flops, 60,408.8 um2; ``u_tracker`` 39,809 cells, ``u_recall_engine`` 26,759, ``u_combiner`` 23,204, ``u_line_buffer`` 81,582 and ``u_fill_engine`` 172,821). Both runs were repeated on that RTL with the same figures. The per-path and per-unit tables of this section are of the earlier runs. The placed run and the gate-level checks below are of this flat netlist.
 
 abc maps the long paths (35 to 45 levels) from the directory and the victim stage differently from run to run. Between flat runs of nearly equal RTL their slack has moved by more than 100 ps, so the margin of one run is no bound for a small RTL change. These margins are before placement, and the placed run of the block fails on the same paths (Whole block, placed).
 
@@ -189,7 +189,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` went from 152.7 ps to -1.0 ps and ``zam_tracker`` from 324.3 ps to -3.2 ps, before the tracker's port flops (Units without a pass).
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_recall_engine`` lost 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_table`` went from 275.9 ps to -16.1 ps (Units without a pass).
 
 Port paths
 ----------
@@ -277,12 +277,14 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit, except ``fill_stage_wide`` (below). All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, at most two layouts at a time on eight cores.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit, except ``fill_stage_wide`` (below). All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, on eight cores. Runs were two at a time, except that the ``recall`` run shared its first 14 minutes with two other layouts and the placed run of the whole block, after a queue script started units early. One of those, ``lb_directory``, was stopped and counts as not run.
 
-=======================  ======  ========  ==========  ========  =======  ========  =======
+=======================  =======  ========  ==========  ========  =======  ========  =======
 Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
-=======================  ======  ========  ==========  ========  =======  ========  =======
-``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
+=======================  =======  ========  ==========  ========  =======  ========  =======
+``zam_tracker``          100,287 0         0           72.3      54.5     494.6     13.7
+``zam_recall_engine``    86,856  0         0           20.6      56.3     459.3     22.1
+EXTRAROWS``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
 ``lb_rmw``               70,122  0         0           144.4     50.3     541.6     17.1
 ``fill_mshr``            68,629  0         0           134.7     94.5     459.4     41.7
 ``fill_stage``           59,363  0         0           220.4     85.7     560.8     37.8
@@ -298,7 +300,7 @@ Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup 
 ``zam_csr``              14,559  0         0           446.9     83.9     793.8     37.1
 ``fill_poison``          12,405  0         0           711.0     93.8     780.3     41.4
 ``zam_lb_wake``          9,544   0         0           56.7      90.6     489.3     40.3
-=======================  ======  ========  ==========  ========  =======  ========  =======
+=======================  =======  ========  ==========  ========  =======  ========  =======
 
 Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. Three units have less setup slack at WC with the current SDC than with the previous one: ``zam_fp_alu`` 44.0 ps against 120.1 ps, from ``fmt_i`` into its first stage, ``zam_barrier`` 51.9 ps against 234.2 ps, from ``ctrl_i`` into ``out_barrier_q``, and ``zam_watch_table`` 108.6 ps against 116.1 ps. Their inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
@@ -307,7 +309,7 @@ With the port reference the clock tree step of ``lb_bank_array`` found no hold v
 Units without a pass
 --------------------
 
-Seven units have no passing layout, so ``make pnr`` on the whole list fails. The table gives the runs with the current SDC. A run that was stopped counts as not run.
+The units below have no passing layout, so ``make pnr`` on the whole list fails. The table gives the runs with the current SDC. A run that was stopped or killed counts as not run.
 
 .. list-table::
    :header-rows: 1
@@ -316,22 +318,19 @@ Seven units have no passing layout, so ``make pnr`` on the whole list fails. The
    * - Unit
      - Result
      - Path or reason
-   * - ``fill_wb_stage``
-     - 72,660 cells, every net routed, no DRC, setup -1.0 ps at WC, hold 55.5 ps at WC, setup 431.8 ps and hold 21.3 ps at BC, on the shipped RTL. A second attempt, with separate ports of the age matrix for forced and plain requests, gave 259.1 ps in unit synthesis against 152.7 ps but -14.0 ps in layout (80,493 cells), on ``force_slot_i`` to ``read_line_addr_o``, where the late select between the two grants drives the address select of every bank. That form was not kept.
-     - ``force_slot_i`` to ``read_line_addr_o``, an input-to-output path of 40 % of the cycle
    * - ``fill_table``
-     - 62,207 cells, every net routed, no DRC, setup -16.1 ps at WC, hold 91.9 ps at WC, setup 420.1 ps and hold 40.3 ps at BC, with the uniform port delays. A second run with the port budget was stopped in the detailed router for memory and counts as not run.
+     - 62,207 cells, every net routed, no DRC, setup -16.1 ps at WC, hold 91.9 ps at WC, setup 420.1 ps and hold 40.3 ps at BC, on the shipped RTL.
      - ``commit_line_addr_i`` to ``commit_blocked_o``, an input-to-output path of 40 % of the cycle
-   * - ``zam_tracker``
-     - 100,867 cells, every net routed, no DRC, setup -3.2 ps at WC, hold 60.7 ps at WC, setup 443.8 ps and hold 20.2 ps at BC, on the RTL before its port flops (Port paths). The shipped RTL has not been laid out.
-     - ``residency.release_slot`` to ``victim.advance``, an input-to-output path of 40 % of the cycle, which unit synthesis now gives 560.6 ps
-   * - ``zam_recall_engine``, ``zam_combiner``, ``lb_directory``, ``fill_victim``
-     - none with the current SDC
-     - Not run. A detailed route took 76 to 81 minutes beside other work and peaks at 8 to 14 GB, so two run at a time, and the time ran out.
+   * - ``lb_directory``
+     - No counted run. One run was stopped as the third layout at once. The next reached -0.18 ps of setup slack at WC after the clock tree step and was killed for memory in its detailed route (12.3 GB beside the 12.3 GB route of ``recall``).
+     - killed for memory
+   * - ``fill_victim``, ``fill_stage_wide``
+     - No run with the current SDC, and for ``fill_stage_wide`` none of the shipped staging RTL.
+     - not run for lack of time
+UNITSEXTRA
+``fill_table`` misses on a path from an input to an output that is a register-to-register path in the block, from the tracker's A2 address to the MSHR file's table-wait flag, with 1,277.5 ps of slack in ``make synth-hier``. Two fixes were tried and neither is in the tree. Sending the blocked flags from flops cost the fill engine bench its miss-stream floor (Design review, row 29). Writing the compares and their reductions as trees of kept wires gave the lookup 401 ps but left the commit and refill flags at 247.4 to 325.3 ps in unit synthesis, because abc shares their compare with the index encoders and write enables and does not cut at kept wires.
 
-A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``, about 1,640 ps of logic after an input delay of 666.6 ps. That run led to the tracker's own flops (Architecture, section Issue), after which unit synthesis gives 613.2 ps on input-to-register paths against 202.0 ps before.
-
-``zam_tracker``, ``fill_table`` and ``fill_wb_stage`` missed on paths from an input to an output, by 3.2 ps, 16.1 ps and 1.0 ps. In ``make synth-hier`` of commit ``fb218f6`` the tracker's pairs from ``residency.release_slot`` to ``victim.advance`` have 768.5 to 779.3 ps inside the tracker (Port budgets), less than the uniform 838.8 ps, so a budget would narrow that path and the tracker must shorten it. ``fill_table`` takes its window on those paths from ``make synth-hier`` (Port budgets), which gives 866.8 ps from ``commit_line_addr_i`` to ``commit_blocked_o`` against 838.8 ps uniform, because the victim launches the address from a register and the MSHR file captures the flag in one.
+A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker`` and ``zam_recall_engine`` took 56 and 39 minutes and peaked at 14.3 and 12.3 GB.
 
 Whole block, placed
 -------------------
@@ -426,14 +425,14 @@ second to 33rd cycle                  ``req_ready_o``, ``rcq_ready_o``, ``lrd0_r
 Gate-level results
 ------------------
 
-Both checks pass on the flat netlist of ``make synth`` of the shipped RTL (389,012 cells and 49,660 flops, the 28 macros included). Times are wall-clock on a shared machine, and the memory is that of the largest process.
+Both checks pass on the flat netlist of ``make synth`` of the shipped RTL before write-back staging registered its force match (382,154 cells and 49,830 flops, the 28 macros included). The directory lookup and the combiner's sign extension changed after it, and both were proven equal to that form. The memory is that of the largest process.
 
 =====================================================  ======  ==============================================================================================
 Command                                                Result  Figures
 =====================================================  ======  ==============================================================================================
-``make gate-x``                                        pass    Both resets, 14 control outputs known over 33 cycles. 1 min 14 s, 3.9 GB.
-``make gatesim``                                       pass    ``directed_int``, 240 operations in 578 cycles, no unknown output. 3 min 13 s, 3.9 GB.
-``make gatesim GATE_TEST=perf_counters``               pass    2,816 operations with 90 recalls, 97 wakes and 22 barrier releases in 3,622 cycles, no unknown output. 10 min 53 s, 3.9 GB.
+``make gate-x``                                        pass    Both resets, 14 control outputs known over 33 cycles.
+``make gatesim``                                       pass    ``directed_int``, 240 operations in 578 cycles, no unknown output.
+``make gatesim GATE_TEST=perf_counters``               pass    2,816 operations with 90 recalls, 97 wakes and 22 barrier releases in 3,622 cycles, no unknown output. 13 min 33 s, 3.9 GB.
 =====================================================  ======  ==============================================================================================
 
 No other top-level test has run on a netlist of the shipped RTL.
@@ -441,8 +440,8 @@ No other top-level test has run on a netlist of the shipped RTL.
 Not run
 =======
 
-- ``make place`` and the gate-level checks on the shipped RTL. Their runs above are of the RTL before the tracker's own flops and the reset copies, and no timing repair, clock tree or route of the whole block has been run. ``make synth`` and ``make synth-hier`` of the shipped RTL gave the totals under Whole block, and their per-path tables were not taken.
-- ``make budgets`` on the shipped RTL. The budget files come from ``make synth-hier`` of commit ``fb218f6``, and the generator refuses a netlist whose RTL differs from the tree's, so it must run again after ``make synth-hier``. The fill table's RTL is unchanged since then. The combiner's is not (its merge decision moved next to the merge ports, Port paths), so its budget file must be made again before its layout.
-- Layouts with the current SDC of the seven units that Units without a pass lists as not run, and the layout of ``fill_table`` with its port budget.
+- ``make synth``, ``make synth-hier``, ``make place`` and the gate-level checks on the RTL with the registered force match of write-back staging. Their runs above are of the shipped RTL before it.
+- The setup repair of the placed whole block to its end, and any clock tree or route of the whole block.
+- Layouts of the units that Units without a pass lists as not run.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.

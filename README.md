@@ -88,7 +88,7 @@ It runs these targets in order:
 | `make formal` | SymbiYosys proofs of the ordering and once-only rules (Formal proofs); a proof that fails, times out or is undecided fails the target unless it is listed in `dv/formal/known_failures.txt` |
 | `make mutants` | every row of the mutant table `dv/mutants/mutants.tsv`, deliberate test bugs applied one at a time to a copy of the tree, each against the test that must catch it |
 
-Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make soak-fill` does the same for the fill engine unit test, `make synth` synthesizes and times the whole block, `make synth-hier` does the same with the unit boundaries kept, `make place` places the flat netlist of `make synth` and times it with placement parasitics, `make budgets` derives the port budgets of the units marked in `syn/budget_units.txt` from `make synth-hier`, `make gatesim` and `make gate-x` check the synthesized netlist (Synthesis, section Gate-level checks), `make formal-planted` runs the fill engine proofs on copies of the RTL with planted faults and expects each to fail, and `make pnr` places and routes the units listed in `syn/pnr_units.txt` (`PNR_JOBS` of them at once).
+Outside CI, `make model` runs the two protocol models with rumur (Debian package `rumur`), `make soak` runs the random test over every feature on more seeds and for longer, `make soak-fill` does the same for the fill engine unit test, `make synth` synthesizes and times the whole block, `make synth-hier` does the same with the unit boundaries kept, `make place` places the flat netlist of `make synth` and times it with placement parasitics, `make gatesim` and `make gate-x` check the synthesized netlist (Synthesis, section Gate-level checks), `make formal-planted` runs the fill engine proofs on copies of the RTL with planted faults and expects each to fail, and `make pnr` places and routes the units listed in `syn/pnr_units.txt` (`PNR_JOBS` of them at once).
 
 The FP test vectors in `dv/tests/cases` were generated with softfloatpy from PyPI. It has no BF16 arithmetic, so BF16 sums are FP32 sums rounded once to BF16 by the generator, which is exact for addition. The FP ALU unit test regenerates the vectors with softfloatpy and fails when they differ from the committed ones, so `make test` needs it. `.ci/run` installs it into a virtual environment in `build/venv` (Debian's system Python refuses pip installs) and passes that interpreter to the test as `ZAM_PYTHON`. Outside CI, point `ZAM_PYTHON` at any Python that has softfloatpy.
 
@@ -105,26 +105,26 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 309.0 ps at WC, no failing endpoint (382,154 cells, 49,830 flops, 57,536.2 um2); 233.1 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
-| clock, whole block after placement | 450 MHz at WC | not met on the RTL before the tracker's own flops and the reset copies: worst setup slack -1,126.7 ps, 21,946 failing endpoints, no timing repair | `make place` |
+| clock, whole block after placement | 450 MHz at WC | not met: worst setup slack -1,636.9 ps and 24,326 failing endpoints after placement with buffer trees; the setup repair did not end within the session and was stopped at -428.6 ps | `make place` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,169 of 2,169) and branches 99.9 % (1,009 of 1,010) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows; the shipped tree took 7 min 18 s on eight cores (Verification, section CI run time) | `.ci/run` |
 | layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 16 of the 23 listed units pass, 3 miss setup at WC by 1.0 to 16.1 ps, 4 have had no run with the current SDC | `make pnr` |
-| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the RTL before the tracker's own flops and the reset copies, `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
+| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the shipped RTL before write-back staging registered its force match, `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 3,666,534 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
 
-`make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells that the flow routes in reasonable time. The line buffer and the fill engine are listed as their sub-units, and every cell of the block is in a listed unit except the own level of `zam_top`. `fill_stage` runs twice, with 16 buffers of 16-bit words and with four buffers of 64-bit words, and every other unit runs at full size. Each unit's ports get the block's 30 % maximum and 5 % minimum delays, launched and captured at the clock pin of one of the unit's registers (Synthesis, section Constraints). The paths from an input to an output of `zam_combiner` and `fill_table` take their window from `make synth-hier` instead (Synthesis, section Port budgets). `make place` takes the whole block through floorplan and placement only, which shows the paths between units with wires (Synthesis, section Whole block, placed).
+`make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells that the flow routes in reasonable time. The line buffer and the fill engine are listed as their sub-units, and every cell of the block is in a listed unit except the own level of `zam_top`. `fill_stage` runs twice, with 16 buffers of 16-bit words and with four buffers of 64-bit words, and every other unit runs at full size. Each unit's ports get the block's 30 % maximum and 5 % minimum delays, launched and captured at the clock pin of one of the unit's registers (Synthesis, section Constraints). `make place` takes the whole block through floorplan and placement with buffer trees on nets over 24 loads, times it, repairs setup with placement parasitics and times it again, which shows the paths between units with wires (Synthesis, section Whole block, placed).
 
 ## Known issues
 
-- The placed run of the whole block fails setup at WC. The run of `make place` gives -1,126.7 ps and 21,946 failing endpoints, on the RTL before the tracker's own flops and the reset copies. The best of its two runs, on the RTL before the third append cycle and with abc's buffer chains kept, gave -1,066.7 ps and 8,538 failing endpoints. No timing repair runs in these steps, and paths inside units that pass their own layouts fail there too. Half of the failing endpoints start at the single reset register, which the shipped RTL has replaced by one copy per layout unit. The paths from the recall engine through the lookup's release correction into the tracker and the ingress queues (-1,126.7 ps) and the line-port inputs into the fill engine are not restructured (Synthesis, section Whole block, placed).
-- Layout is not complete, so `make pnr` on the whole list fails. Sixteen of the 23 listed units pass with the current SDC. `fill_wb_stage` had two attempts and misses setup at WC by 1.0 ps at best, on `force_slot_i` to `read_line_addr_o`. `zam_tracker` and `fill_table` are routed with no DRC but miss setup at WC by 3.2 ps and 16.1 ps on paths from an input to an output; the tracker run is of the RTL before its port flops, and the run of `fill_table` with its port budget was stopped for memory. `zam_recall_engine`, `zam_combiner`, `lb_directory` and `fill_victim` have had no run with the current SDC, and `fill_stage_wide` has not been run on the shipped staging RTL (Synthesis, sections Layout results and Units without a pass).
-- `make place`, `make gatesim` and `make gate-x` were last run on the RTL before the tracker's own flops and the reset copies. `make synth` and `make synth-hier` of the shipped RTL meet the clock, but their netlists were not kept, and `make budgets` refuses the RTL of the shipped tree until `make synth-hier` runs again; the combiner's budget file is of its RTL before the merge decision moved (Synthesis, section Not run).
-- Two units without a passing layout have less than 200 ps of setup slack in unit synthesis, on port-to-port paths: `lb_directory` 179.0 ps and `fill_wb_stage` 152.7 ps, while layout cost the units with both figures 63.2 ps to 330.3 ps (Synthesis, section Unit synthesis).
-- abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 314.2 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
+- The placed run of the whole block fails setup at WC by 1,636.9 ps on 24,326 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time and was stopped after 20 minutes at -428.6 ps, far from the end of its first pass, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the line-port inputs into the directory's poison bits, fill staging and the MSHR file, a buffer's valid flag into the full-width data registers of fill staging, the recall engine into the tracker through the lookup's release correction, and the tracker into its issue and chain units. None of these has been restructured (Synthesis, section Whole block, placed).
+- Layout is not complete, so `make pnr` on the whole list fails. UNITCOUNT `fill_table` misses setup at WC by 16.1 ps on `commit_line_addr_i` to `commit_blocked_o`, an input-to-output path. A register on that flag cost the fill engine bench its 0.78 miss-stream floor and was taken out (Design review, row 29), and kept-wire trees of the compare did not gain margin in unit synthesis, so the path is still open. `lb_directory` has no counted run on its shipped RTL: one run was stopped as the third layout at once, and the next was killed for memory in its detailed route beside the recall engine's, after the clock tree step had left -0.18 ps of setup slack at WC. `fill_victim` has had no run with the current SDC, and `fill_stage_wide` none on the shipped staging RTL (Synthesis, section Units without a pass).
+- `make gatesim` and `make gate-x` ran on the flat netlist of the shipped RTL before write-back staging registered its force match. The directory lookup and the combiner's sign extension changed since, and both were proven equal to their earlier form. `make synth` and `make synth-hier` have not run on the RTL with the registered force match (Synthesis, section Not run).
+- Two units have less than 300 ps of setup slack in unit synthesis on port-to-port paths while no passing layout: `fill_table` 275.9 ps and `lb_directory` 331.6 ps against a layout cost of 63.2 to 330.3 ps on the units with both figures (Synthesis, section Unit synthesis).
+- abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 309.0 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
+- The forced write-through budget of write-back staging assumes that the victim readout of a forced slot is already in staging. A readout still queued ahead of a full staging is not covered by that budget. The worst recall write-back measured with staging full is 21 cycles of the 48 allowed (`recall_forced_staging`).
 - A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (Design review, rows 19 and 22).
 - An op in the third append cycle opens a new group instead of merging when its slot asks to issue its tail group and the issue goes to another slot or is gated by a bubble or a refill read. Results are exact, and groups are smaller in those cycles (Design review, row 25).
 - The tracker order proof covers pushes to two fixed slots and five entries only, because a proof with free traffic over all slots was undecided after five minutes, so the full size rests on the concurrent checker in simulation (Formal proofs, section Open items).
-- `race_storm` passes on its fixed seed 221. Of the seeds 401 to 420 run with it, seed 404 stops short of the test's floor on `PERF_SET_FULL_HOLD` (840 cycles against 1,200), so on that seed the test fails although every response matched the reference model. The floor checks the stimulus, not the results.
