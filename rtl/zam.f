@@ -44,6 +44,7 @@ rtl/zam_line_buffer.sv
 rtl/zam_fill_age.sv
 rtl/zam_fill_victim.sv
 rtl/zam_fill_mshr.sv
+rtl/zam_fill_match.sv
 rtl/zam_fill_table.sv
 rtl/zam_fill_stage.sv
 rtl/zam_fill_wb_stage.sv

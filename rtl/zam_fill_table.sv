@@ -70,11 +70,16 @@ module zam_fill_table
 
   logic           [ZAM_WB_ENTRIES-1:0] free;
   logic           [ZAM_WB_ENTRIES-1:0] free_reversed;
+  logic           [ZAM_WB_ENTRIES-1:0] ack_entry;
   logic           [ZAM_WB_ENTRIES-1:0] acked;
-  logic           [ZAM_WB_ENTRIES-1:0] standing;
+  logic                                ack_block_valid;
+  zam_slot_t                           ack_block_slot;
+  zam_line_addr_t                      ack_line_addr;
   logic           [ZAM_WB_ENTRIES-1:0] commit_match;
   logic           [ZAM_WB_ENTRIES-1:0] refill_match;
-  logic           [ZAM_WB_ENTRIES-1:0] lookup_match;
+  logic                                commit_hit;
+  logic                                refill_hit;
+  logic           [               1:0] lookup_match;  // any match in each half
   logic           [  ZAM_WB_TAG_W-1:0] last_free;
   logic           [  ZAM_WB_TAG_W-1:0] commit_index;
   logic           [  ZAM_WB_TAG_W-1:0] refill_index;
@@ -143,14 +148,50 @@ module zam_fill_table
   assign recall_room_o = rst_ni & recall_room_q & recall_tag_found;
 
   // MATCHES
-  // An entry acknowledged in this cycle no longer holds a new line back.
-  for (genvar index = 0; index < ZAM_WB_ENTRIES; index++) begin : g_match
-    assign acked[index] = ack_valid_i & (ack_tag_i == ZAM_WB_TAG_W'(index));
-    assign standing[index] = valid_q[index] & ~acked[index];
-    assign commit_match[index] = standing[index] & (line_addr_q[index] == commit_line_addr_i);
-    assign refill_match[index] = standing[index] & (line_addr_q[index] == refill_line_addr_i);
-    assign lookup_match[index] = valid_q[index] & (line_addr_q[index] == lookup_line_addr_i);
-  end
+  // Each compare and its reduction is a kept submodule, so abc maps it alone
+  // and keeps the flags shallow. Mapped together with the index encoders and
+  // the write enables, the flags came out as long chains on the paths from
+  // the ports. An entry acknowledged in this cycle no longer holds a new line
+  // back.
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The commit compare alone supplies the acknowledge decode, and the lookup
+  // needs no entry vector.
+  zam_fill_match u_commit_match (
+      .line_addr_i    (line_addr_q),
+      .valid_i        (valid_q),
+      .release_valid_i(ack_valid_i),
+      .release_tag_i  (ack_tag_i),
+      .query_i        (commit_line_addr_i),
+      .released_o     (acked),
+      .match_o        (commit_match),
+      .half_hit_o     (),
+      .hit_o          (commit_hit)
+  );
+
+  zam_fill_match u_refill_match (
+      .line_addr_i    (line_addr_q),
+      .valid_i        (valid_q),
+      .release_valid_i(ack_valid_i),
+      .release_tag_i  (ack_tag_i),
+      .query_i        (refill_line_addr_i),
+      .released_o     (),
+      .match_o        (refill_match),
+      .half_hit_o     (),
+      .hit_o          (refill_hit)
+  );
+
+  zam_fill_match u_lookup_match (
+      .line_addr_i    (line_addr_q),
+      .valid_i        (valid_q),
+      .release_valid_i(1'b0),
+      .release_tag_i  ('0),
+      .query_i        (lookup_line_addr_i),
+      .released_o     (),
+      .match_o        (),
+      .half_hit_o     (lookup_match),
+      .hit_o          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     commit_index = '0;
@@ -165,8 +206,8 @@ module zam_fill_table
     end
   end
 
-  assign commit_blocked_o = |commit_match;
-  assign refill_blocked_o = |refill_match;
+  assign commit_blocked_o = commit_hit;
+  assign refill_blocked_o = refill_hit;
   assign lookup_hit_o = |lookup_match;
 
   // ENTRIES
@@ -209,8 +250,26 @@ module zam_fill_table
     end
   end
 
-  assign unblock_valid_o = ack_valid_i & block_valid_q[ack_tag_i];
-  assign unblock_slot_o  = block_slot_q[ack_tag_i];
+  // ACKNOWLEDGED ENTRY
+  // The entry is read through one-hot selects and AND-OR trees rather than
+  // muxes on the tag, so the tag bits drive little beyond the decoders. The
+  // line address read takes the decode of the commit compare, which keeps its
+  // wide load off the unblock outputs.
+  assign ack_entry = ZAM_WB_ENTRIES'(1) << ack_tag_i;
+
+  always_comb begin
+    ack_block_valid = 1'b0;
+    ack_block_slot = '0;
+    ack_line_addr = '0;
+    for (int index = 0; index < ZAM_WB_ENTRIES; index++) begin
+      ack_block_valid |= ack_entry[index] & block_valid_q[index];
+      ack_block_slot |= {ZAM_SLOT_W{ack_entry[index]}} & block_slot_q[index];
+      ack_line_addr |= {ZAM_LINE_ADDR_W{acked[index]}} & line_addr_q[index];
+    end
+  end
+
+  assign unblock_valid_o = ack_valid_i & ack_block_valid;
+  assign unblock_slot_o  = ack_block_slot;
 
   // ACKNOWLEDGE REPORT
   always_ff @(posedge clk_i) begin
@@ -224,7 +283,7 @@ module zam_fill_table
   always_ff @(posedge clk_i) begin
     if (ack_valid_i) begin
       ack_tag_q <= ack_tag_i;
-      ack_line_addr_q <= line_addr_q[ack_tag_i];
+      ack_line_addr_q <= ack_line_addr;
     end
   end
 

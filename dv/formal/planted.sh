@@ -22,14 +22,14 @@ done
 # text, the sby mode and depth, the harness parameters and the check that
 # must fail, separated by @. The original text must occur exactly once.
 faults=(
-  "table_not_blocking@zam_fill_table.sv@assign commit_blocked_o = |commit_match;@assign commit_blocked_o = 1'b0;@prove 1@-G STEP=5 -G GROUP=0@h_table"
+  "table_not_blocking@zam_fill_table.sv@assign commit_blocked_o = commit_hit;@assign commit_blocked_o = 1'b0;@prove 1@-G STEP=5 -G GROUP=0@h_table"
   "pick_keeps_pending@zam_fill_mshr.sv@pending_q[pick_slot] <= 1'b0;@pending_q[pick_slot] <= 1'b1;@bmc 8@-G CHECK_ALL=1@h_pending"
   "move_keeps_candidate@zam_fill_mshr.sv@end else if (move || candidate_recalled) begin@end else if (candidate_recalled) begin@bmc 8@-G CHECK_ALL=1@h_candidate"
 )
 
 sources=(
   zam_pkg.sv lib/zam_prio_arb.sv lib/zam_find_first.sv lib/zam_rr_arb.sv lib/zam_fifo.sv
-  zam_fill_victim.sv zam_fill_table.sv zam_fill_mshr.sv
+  zam_fill_victim.sv zam_fill_match.sv zam_fill_table.sv zam_fill_mshr.sv
 )
 
 run_fault() {

@@ -25,7 +25,8 @@ verilator --binary --timing --assert -j "$(nproc)" \
   "$root/rtl/zam_bank_if.sv" "$root/rtl/zam_residency_if.sv" \
   "$root/rtl/lib/zam_prio_arb.sv" "$root/rtl/lib/zam_find_first.sv" \
   "$root/rtl/lib/zam_rr_arb.sv" "$root/rtl/lib/zam_fifo.sv" \
-  "$root/rtl/zam_fill_age.sv" "$root/rtl/zam_fill_victim.sv" "$root/rtl/zam_fill_table.sv" \
+  "$root/rtl/zam_fill_age.sv" "$root/rtl/zam_fill_victim.sv" "$root/rtl/zam_fill_match.sv" \
+  "$root/rtl/zam_fill_table.sv" \
   "$root/rtl/zam_fill_mshr.sv" "$root/rtl/zam_fill_stage.sv" \
   "$root/rtl/zam_fill_wb_stage.sv" "$root/rtl/zam_fill_wb_lanes.sv" \
   "$root/rtl/zam_fill_poison.sv" \
