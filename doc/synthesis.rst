@@ -173,7 +173,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 ``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
 ``zam_lb_directory``                    30,295  331.6        331.6        1,034.5      944.4        1,870.7
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
-``zam_fill_table``                      25,190  275.9        275.9        755.0        684.1        1,327.7
+``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
 ``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
 ``zam_fill_mshr``                       23,290  394.3        394.3        779.6        1,170.4      897.4
@@ -200,9 +200,10 @@ abc is given the clock period but not the port delays, so it maps a path from an
 - ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module (178.1 to 363.1 ps). The flat and hierarchical netlists keep the two modules.
 - ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs no longer pass a set select before ``recall_block_next_o`` and the drain pick (235.4 to 294.5 ps in the same flow).
 - ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The lookup decodes the set one-hot beside the tag compares, ANDs it into every slot match and ORs the matches per way, and each half of the ways picks its first hit, the upper half only when the lower one misses. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, because abc had matched the lookup to the slower update paths from ``alloc_slot_i`` (179.0 to 331.6 ps).
+- ``zam_fill_table``. Each of the three line compares (commit, refill and lookup) and its reduction is a kept submodule, ``zam_fill_match`` with ``(* keep_hierarchy *)``, which also decodes the acknowledged entry. The acknowledged entry's block flag, slot and line address are read through one-hot selects instead of muxes on the tag. abc had mapped the flags together with the index encoders and the write enables, in long chains from the ports. Trees of kept wires inside the module did not help, because abc does not cut at kept wires (275.9 to 397.5 ps).
 - ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
 
-Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and their scripts are not in the tree. Each change passed the unit test of its unit, the top-level tests and the mutant rows of its unit before it was merged.
+Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, 4,872 for the pending-write-back table with its submodules flattened, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and their scripts are not in the tree. Each change passed the unit test of its unit, the top-level tests and the mutant rows of its unit before it was merged.
 
 The combiner's sign extension moved into the package (``zam_sign_extend``), which a proof of the same form gives as 12,896 cells with the register files as black boxes.
 
@@ -319,7 +320,7 @@ The units below have no passing layout, so ``make pnr`` on the whole list fails.
      - Result
      - Path or reason
    * - ``fill_table``
-     - 62,207 cells, every net routed, no DRC, setup -16.1 ps at WC, hold 91.9 ps at WC, setup 420.1 ps and hold 40.3 ps at BC, on the shipped RTL.
+     - 62,207 cells, every net routed, no DRC, setup -16.1 ps at WC, hold 91.9 ps at WC, setup 420.1 ps and hold 40.3 ps at BC, on the RTL before the kept compare submodules (Port paths). The shipped RTL has not been laid out.
      - ``commit_line_addr_i`` to ``commit_blocked_o``, an input-to-output path of 40 % of the cycle
    * - ``lb_directory``
      - No counted run. One run was stopped as the third layout at once. The next reached -0.18 ps of setup slack at WC after the clock tree step and was killed for memory in its detailed route (12.3 GB beside the 12.3 GB route of ``recall``).
@@ -328,7 +329,7 @@ The units below have no passing layout, so ``make pnr`` on the whole list fails.
      - No run with the current SDC, and for ``fill_stage_wide`` none of the shipped staging RTL.
      - not run for lack of time
 UNITSEXTRA
-``fill_table`` misses on a path from an input to an output that is a register-to-register path in the block, from the tracker's A2 address to the MSHR file's table-wait flag, with 1,277.5 ps of slack in ``make synth-hier``. Two fixes were tried and neither is in the tree. Sending the blocked flags from flops cost the fill engine bench its miss-stream floor (Design review, row 29). Writing the compares and their reductions as trees of kept wires gave the lookup 401 ps but left the commit and refill flags at 247.4 to 325.3 ps in unit synthesis, because abc shares their compare with the index encoders and write enables and does not cut at kept wires.
+``fill_table`` missed on a path from an input to an output that is a register-to-register path in the block, from the tracker's A2 address to the MSHR file's table-wait flag, with 1,277.5 ps of slack in ``make synth-hier``. Sending the blocked flags from flops cost the fill engine bench its miss-stream floor and was taken out (Design review, row 29). The shipped RTL keeps the flags combinational and computes each compare in its own kept submodule, which gives the port paths 397.5 ps or more in unit synthesis against 275.9 ps, the least margin lost in layout by any unit being 63.2 ps and the most 330.3 ps.
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker`` and ``zam_recall_engine`` took 56 and 39 minutes and peaked at 14.3 and 12.3 GB.
 
