@@ -189,7 +189,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_recall_engine`` lost 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_table`` went from 275.9 ps to -16.1 ps (Units without a pass).
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_table`` went from 275.9 ps to -16.1 ps (Units without a pass).
 
 Port paths
 ----------
@@ -279,29 +279,29 @@ Layout results
 --------------
 
 Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit, except ``fill_stage_wide`` (below). All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, on eight cores. Runs were two at a time, except that the ``recall`` run shared its first 14 minutes with two other layouts and the placed run of the whole block, after a queue script started units early. One of those, ``lb_directory``, was stopped and counts as not run.
-
-=======================  =======  ========  ==========  ========  =======  ========  =======
-Unit                     Cells   Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
-=======================  =======  ========  ==========  ========  =======  ========  =======
-``zam_tracker``          100,287 0         0           72.3      54.5     494.6     13.7
-``zam_recall_engine``    86,856  0         0           20.6      56.3     459.3     22.1
-EXTRAROWS``lb_bank_array``        33,343  0         0           456.2     115.9    899.6     75.2
-``lb_rmw``               70,122  0         0           144.4     50.3     541.6     17.1
-``fill_mshr``            68,629  0         0           134.7     94.5     459.4     41.7
-``fill_stage``           59,363  0         0           220.4     85.7     560.8     37.8
-``fill_wb_lanes``        56,409  0         0           58.2      99.9     542.0     43.4
-``zam_response``         45,913  0         0           463.3     72.2     663.9     19.5
-``fill_stage_wide``      36,999  0         0           332.9     87.4     603.8     38.6
-``zam_lb_bank_sched``    35,369  0         0           133.6     78.0     504.6     34.7
-``zam_watch_table``      45,843  0         0           108.6     92.8     751.9     40.9
-``zam_barrier``          33,910  0         0           51.9      93.0     734.2     13.8
-``zam_ingress``          26,732  0         0           653.2     93.4     779.3     39.7
-``zam_fp_alu``           15,946  0         0           44.0      90.8     841.6     39.7
-``zam_int_alu``          15,929  0         0           6.5       301.5    443.7     255.5
-``zam_csr``              14,559  0         0           446.9     83.9     793.8     37.1
-``fill_poison``          12,405  0         0           711.0     93.8     780.3     41.4
-``zam_lb_wake``          9,544   0         0           56.7      90.6     489.3     40.3
-=======================  =======  ========  ==========  ========  =======  ========  =======
+=====================  =======  ========  ==========  ========  =======  ========  =======
+Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
+=====================  =======  ========  ==========  ========  =======  ========  =======
+``zam_tracker``        100,287  0         0           72.3      54.5     494.6     13.7
+``zam_recall_engine``  86,856   0         0           20.6      56.3     459.3     22.1
+``fill_wb_stage``      71,576   0         0           353.4     54.8     618.0     21.5
+``lb_rmw``             70,122   0         0           144.4     50.3     541.6     17.1
+``fill_mshr``          68,629   0         0           134.7     94.5     459.4     41.7
+``fill_stage``         59,363   0         0           220.4     85.7     560.8     37.8
+``fill_wb_lanes``      56,409   0         0           58.2      99.9     542.0     43.4
+``zam_response``       45,913   0         0           463.3     72.2     663.9     19.5
+``zam_watch_table``    45,843   0         0           108.6     92.8     751.9     40.9
+``fill_stage_wide``    36,999   0         0           332.9     87.4     603.8     38.6
+``zam_lb_bank_sched``  35,369   0         0           133.6     78.0     504.6     34.7
+``zam_barrier``        33,910   0         0           51.9      93.0     734.2     13.8
+``lb_bank_array``      33,343   0         0           456.2     115.9    899.6     75.2
+``zam_ingress``        26,732   0         0           653.2     93.4     779.3     39.7
+``zam_fp_alu``         15,946   0         0           44.0      90.8     841.6     39.7
+``zam_int_alu``        15,929   0         0           6.5       301.5    443.7     255.5
+``zam_csr``            14,559   0         0           446.9     83.9     793.8     37.1
+``fill_poison``        12,405   0         0           711.0     93.8     780.3     41.4
+``zam_lb_wake``        9,544    0         0           56.7      90.6     489.3     40.3
+=====================  =======  ========  ==========  ========  =======  ========  =======
 
 Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. Three units have less setup slack at WC with the current SDC than with the previous one: ``zam_fp_alu`` 44.0 ps against 120.1 ps, from ``fmt_i`` into its first stage, ``zam_barrier`` 51.9 ps against 234.2 ps, from ``ctrl_i`` into ``out_barrier_q``, and ``zam_watch_table`` 108.6 ps against 116.1 ps. Their inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
@@ -328,7 +328,7 @@ The units below have no passing layout, so ``make pnr`` on the whole list fails.
    * - ``fill_victim``, ``fill_stage_wide``
      - No run with the current SDC, and for ``fill_stage_wide`` none of the shipped staging RTL.
      - not run for lack of time
-UNITSEXTRA
+
 ``fill_table`` missed on a path from an input to an output that is a register-to-register path in the block, from the tracker's A2 address to the MSHR file's table-wait flag, with 1,277.5 ps of slack in ``make synth-hier``. Sending the blocked flags from flops cost the fill engine bench its miss-stream floor and was taken out (Design review, row 29). The shipped RTL keeps the flags combinational and computes each compare in its own kept submodule, which gives the port paths 397.5 ps or more in unit synthesis against 275.9 ps, the least margin lost in layout by any unit being 63.2 ps and the most 330.3 ps.
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker`` and ``zam_recall_engine`` took 56 and 39 minutes and peaked at 14.3 and 12.3 GB.
