@@ -189,7 +189,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_table`` went from 275.9 ps to -16.1 ps (Units without a pass).
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_table`` went from 275.9 ps to -16.1 ps (Units without a pass).
 
 Port paths
 ----------
@@ -287,6 +287,7 @@ Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup B
 ``fill_wb_stage``      71,576   0         0           353.4     54.8     618.0     21.5
 ``lb_rmw``             70,122   0         0           144.4     50.3     541.6     17.1
 ``fill_mshr``          68,629   0         0           134.7     94.5     459.4     41.7
+``zam_combiner``       62,940   0         0           159.4     83.3     528.1     19.4
 ``fill_stage``         59,363   0         0           220.4     85.7     560.8     37.8
 ``fill_wb_lanes``      56,409   0         0           58.2      99.9     542.0     43.4
 ``zam_response``       45,913   0         0           463.3     72.2     663.9     19.5
@@ -331,7 +332,7 @@ The units below have no passing layout, so ``make pnr`` on the whole list fails.
 
 ``fill_table`` missed on a path from an input to an output that is a register-to-register path in the block, from the tracker's A2 address to the MSHR file's table-wait flag, with 1,277.5 ps of slack in ``make synth-hier``. Sending the blocked flags from flops cost the fill engine bench its miss-stream floor and was taken out (Design review, row 29). The shipped RTL keeps the flags combinational and computes each compare in its own kept submodule, which gives the port paths 397.5 ps or more in unit synthesis against 275.9 ps, the least margin lost in layout by any unit being 63.2 ps and the most 330.3 ps.
 
-A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker`` and ``zam_recall_engine`` took 56 and 39 minutes and peaked at 14.3 and 12.3 GB.
+A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker``, ``zam_recall_engine``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 39, 27 and 21 minutes and peaked at 14.3, 12.3, 10.2 and 9.0 GB.
 
 Whole block, placed
 -------------------

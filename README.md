@@ -50,7 +50,7 @@ The documents are in `doc`: the specification (Zagarolo-AMU interface), the desi
 
 ## Status
 
-Every unit of the block is in the RTL and runs at the top level. The block is not released. The placed run of the whole block fails setup, the unit layouts are not complete, and the placed run and the gate-level checks have not been repeated on the shipped RTL (Known issues).
+Every unit of the block is in the RTL and runs at the top level. The block is not released. The placed run of the whole block fails setup and its repair has not run to the end, two of the 23 layout units have no counted run and one misses, and the whole-block synthesis, the placed run and the gate-level checks have not been repeated on the RTL with the registered force match of write-back staging (Known issues).
 
 | Unit | RTL | Own test |
 |---|---|---|
@@ -110,7 +110,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows; the shipped tree took 7 min 18 s on eight cores (Verification, section CI run time) | `.ci/run` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 16 of the 23 listed units pass, 3 miss setup at WC by 1.0 to 16.1 ps, 4 have had no run with the current SDC | `make pnr` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 20 of the 23 listed units pass, `fill_stage_wide` on the staging RTL before its room and wait flags were restructured; `fill_table` missed setup at WC by 16.1 ps on its RTL before the kept compare submodules, and `lb_directory` and `fill_victim` have no counted run | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the shipped RTL before write-back staging registered its force match, `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 3,666,534 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
@@ -120,7 +120,7 @@ The protocol models pass in `make model` (672,029 and 3,666,534 states). `make s
 ## Known issues
 
 - The placed run of the whole block fails setup at WC by 1,636.9 ps on 24,326 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time and was stopped after 20 minutes at -428.6 ps, far from the end of its first pass, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the line-port inputs into the directory's poison bits, fill staging and the MSHR file, a buffer's valid flag into the full-width data registers of fill staging, the recall engine into the tracker through the lookup's release correction, and the tracker into its issue and chain units. None of these has been restructured (Synthesis, section Whole block, placed).
-- Layout is not complete, so `make pnr` on the whole list fails. UNITCOUNT `fill_table` missed setup at WC by 16.1 ps on `commit_line_addr_i` to `commit_blocked_o`, an input-to-output path, and its shipped RTL, with each line compare in a kept submodule (397.5 ps in unit synthesis against 275.9 ps), has not been laid out. A register on that flag cost the fill engine bench its 0.78 miss-stream floor and was taken out (Design review, row 29). `lb_directory` has no counted run on its shipped RTL: one run was stopped as the third layout at once, and the next was killed for memory in its detailed route beside the recall engine's, after the clock tree step had left -0.18 ps of setup slack at WC. `fill_victim` has had no run with the current SDC, and `fill_stage_wide` none on the shipped staging RTL (Synthesis, section Units without a pass).
+- Layout is not complete, so `make pnr` on the whole list fails. Twenty of the 23 listed units pass. `fill_table` missed setup at WC by 16.1 ps on `commit_line_addr_i` to `commit_blocked_o`, an input-to-output path, and its shipped RTL, with each line compare in a kept submodule (397.5 ps in unit synthesis against 275.9 ps), has not been laid out. A register on that flag cost the fill engine bench its 0.78 miss-stream floor and was taken out (Design review, row 29). `lb_directory` has no counted run on its shipped RTL: one run was stopped as the third layout at once, and the next was killed for memory in its detailed route beside the recall engine's, after the clock tree step had left -0.18 ps of setup slack at WC. `fill_victim` has had no run with the current SDC, and the passing run of `fill_stage_wide` is of the staging RTL before its room and wait flags were restructured (Synthesis, section Units without a pass).
 - `make gatesim` and `make gate-x` ran on the flat netlist of the shipped RTL before write-back staging registered its force match. The directory lookup and the combiner's sign extension changed since, and both were proven equal to their earlier form. `make synth` and `make synth-hier` have not run on the RTL with the registered force match (Synthesis, section Not run).
 - Two units without a passing layout keep less than 400 ps of setup slack in unit synthesis on port-to-port paths, `lb_directory` 331.6 ps and `fill_table` 397.5 ps, while layout cost the units with both figures 63.2 to 330.3 ps (Synthesis, section Unit synthesis).
 - abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 309.0 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
