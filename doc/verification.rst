@@ -44,14 +44,14 @@ The figures below were measured by ``make test`` followed by ``make coverage`` i
      - 28 / 28, 100.0 %
      - 14 / 14, 100.0 %
    * - line_buffer
-     - 308 / 308, 100.0 %
-     - 160 / 160, 100.0 %
+     - 315 / 315, 100.0 %
+     - 172 / 172, 100.0 %
    * - tracker
-     - 411 / 411, 100.0 %
-     - 194 / 194, 100.0 %
+     - 444 / 444, 100.0 %
+     - 216 / 216, 100.0 %
    * - fill_engine
-     - 414 / 414, 100.0 %
-     - 250 / 250, 100.0 %
+     - 432 / 432, 100.0 %
+     - 258 / 258, 100.0 %
    * - ingress
      - 139 / 139, 100.0 %
      - 40 / 40, 100.0 %
@@ -68,14 +68,14 @@ The figures below were measured by ``make test`` followed by ``make coverage`` i
      - 77 / 77, 100.0 %
      - 28 / 28, 100.0 %
    * - recall
-     - 136 / 136, 100.0 %
-     - 69 / 69, 100.0 %
+     - 133 / 133, 100.0 %
+     - 67 / 67, 100.0 %
    * - zam_top
      - 5 / 5, 100.0 %
      - 2 / 2, 100.0 %
    * - total
-     - 2155 / 2155, 100.0 %
-     - 1005 / 1006, 99.9 %
+     - 2210 / 2210, 100.0 %
+     - 1045 / 1046, 99.9 %
 
 One branch point is not reached. It is the saturation of the error counters and ``ERRLOG_OVERFLOW`` in ``zam_csr.sv``, which needs 2\ :sup:`32` errors and is out of reach in simulation. The wake starvation limit of ``zam_lb_wake.sv`` is reached by the line buffer unit test, which holds a leave wake behind 40 store wakes in a row.
 
@@ -149,7 +149,7 @@ Rows leave the table only when their line is gone. M05, M07, M09, M13, M23 and M
 CI run time
 ===========
 
-``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away, on a machine whose other six cores ran two syntheses of the whole block. That run was of an earlier tree with the same tests, 32 mutant rows and no reset copies. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 7 minutes 18 seconds of wall time and 2,492 seconds of CPU time, with nothing else running.
+``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away, on a machine whose other six cores ran two syntheses of the whole block. That run was of an earlier tree with the same tests, 32 mutant rows and no reset copies. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 5 minutes 32 seconds of wall time and 1,862 seconds of CPU time, with nothing else running.
 
 .. code-block:: none
 

@@ -106,10 +106,10 @@ Each throughput and latency figure below was printed by the named test in `make 
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 309.0 ps at WC, no failing endpoint (382,154 cells, 49,830 flops, 57,536.2 um2); 233.1 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
 | clock, whole block after placement | 450 MHz at WC | not met: worst setup slack -1,636.9 ps and 24,326 failing endpoints after placement with buffer trees; the setup repair did not end within the session and was stopped at -428.6 ps | `make place` |
-| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,169 of 2,169) and branches 99.9 % (1,009 of 1,010) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
+| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,210 of 2,210) and branches 99.9 % (1,045 of 1,046) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
-| CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows; the shipped tree took 7 min 18 s on eight cores (Verification, section CI run time) | `.ci/run` |
+| CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows; the shipped tree took 5 min 32 s on eight cores (Verification, section CI run time) | `.ci/run` |
 | layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 20 of the 23 listed units pass, `fill_stage_wide` on the staging RTL before its room and wait flags were restructured; `fill_table` missed setup at WC by 16.1 ps on its RTL before the kept compare submodules, and `lb_directory` and `fill_victim` have no counted run | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the shipped RTL before write-back staging registered its force match, `directed_int` (240 ops, 578 cycles) and `perf_counters` (2,816 ops, 3,622 cycles) pass, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
