@@ -105,7 +105,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 309.0 ps at WC, no failing endpoint (382,154 cells, 49,830 flops, 57,536.2 um2); 233.1 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
-| clock, whole block after placement | 450 MHz at WC | not met: worst setup slack -1,636.9 ps and 24,326 failing endpoints after placement with buffer trees; the setup repair did not end within the session and was stopped at -428.6 ps | `make place` |
+| clock, whole block after placement | 450 MHz at WC | not met: worst setup slack -1,636.9 ps and 24,326 failing endpoints after placement with buffer trees; the setup repair was stopped after 20 minutes at -428.6 ps, far from its end | `make place` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,210 of 2,210) and branches 99.9 % (1,045 of 1,046) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
