@@ -65,6 +65,37 @@ proc units_of {path} {
   return [join $units ">"]
 }
 
+# FAILING ENDPOINTS BY UNITS
+# The failing paths are grouped before the next path search, which frees
+# them. Each failing endpoint counts once, under the units of its worst
+# path's start and end. A port, whose pin name has no instance part, is named
+# as the input or output side of the block.
+proc end_unit {object side} {
+  if {[string first / [get_full_name $object]] < 0} {
+    return "($side)"
+  }
+  set unit [unit_of $object]
+  if {$unit eq ""} {
+    return "(top)"
+  }
+  return $unit
+}
+
+array set unit_count {}
+array set unit_worst {}
+foreach path $failing {
+  set key "[end_unit [get_property $path startpoint] input]>[end_unit [get_property $path endpoint] output]"
+  set slack [get_property $path slack]
+  if {![info exists unit_count($key)]} {
+    set unit_count($key) 0
+    set unit_worst($key) $slack
+  }
+  incr unit_count($key)
+  if {$slack < $unit_worst($key)} {
+    set unit_worst($key) $slack
+  }
+}
+
 # WORST REGISTER PATHS
 # One path per endpoint bit, so that the 20 rows are 20 different endpoints.
 set paths [find_timing_paths -path_delay max -corner WC -from $launch_pins -to $capture_pins \
@@ -83,39 +114,7 @@ foreach path [lrange $paths 0 19] {
 }
 puts "END_REG2REG"
 
-# FAILING ENDPOINTS BY UNITS
-# Each failing endpoint counts once, under the units of its worst path's start
-# and end. A port, whose pin name has no instance part, is named as the input
-# or output side of the block.
-proc end_unit {object side} {
-  if {[string first / [get_full_name $object]] < 0} {
-    return "($side)"
-  }
-  set unit [unit_of $object]
-  if {$unit eq ""} {
-    return "(top)"
-  }
-  return $unit
-}
-
-# The path list of the failing count is stale after the search above, so the
-# failing paths are found again here.
-set failing [find_timing_paths -path_delay max -corner WC -slack_max 0 \
-               -group_path_count 1000000 -endpoint_path_count 1]
-array set unit_count {}
-array set unit_worst {}
-foreach path $failing {
-  set key "[end_unit [get_property $path startpoint] input]>[end_unit [get_property $path endpoint] output]"
-  set slack [get_property $path slack]
-  if {![info exists unit_count($key)]} {
-    set unit_count($key) 0
-    set unit_worst($key) $slack
-  }
-  incr unit_count($key)
-  if {$slack < $unit_worst($key)} {
-    set unit_worst($key) $slack
-  }
-}
+# FAILING ENDPOINTS BY UNITS, SORTED
 puts "FAILING_BY_UNITS"
 puts [format "%9s %9s  %s" worst_ps endpoints units]
 set rows {}
