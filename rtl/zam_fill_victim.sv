@@ -65,23 +65,24 @@ module zam_fill_victim
   // nodes 3 to 6 the pairs. A set bit points the victim at the upper half.
   // The walk follows the bits and turns away from a half without candidates.
   // With no candidate at all there is no grant, so that case is left open.
+  // Every node decides its turn from the candidates below it, and the pick
+  // then only selects among the decided turns, to keep the walk two levels
+  // of select deep after the decisions.
   function automatic logic [ZAM_WAY_W-1:0] plru_walk(input logic [ZAM_PLRU_W-1:0] tree,
                                                      input logic [ZAM_WAYS-1:0] offered);
+    logic [ZAM_PLRU_W-1:0] upper;
     logic [ZAM_WAY_W-1:0] pick;
-    logic [3:0] quad;
-    logic [1:0] pair;
-    logic upper;
 
-    upper = tree[0] ? (|offered[7:4]) : ~|offered[3:0];
-    pick[2] = upper;
-    quad = upper ? offered[7:4] : offered[3:0];
+    upper[0] = tree[0] ? (|offered[7:4]) : ~|offered[3:0];
+    upper[1] = tree[1] ? (|offered[3:2]) : ~|offered[1:0];
+    upper[2] = tree[2] ? (|offered[7:6]) : ~|offered[5:4];
+    for (int pair = 0; pair < ZAM_WAYS / 2; pair++) begin
+      upper[3+pair] = tree[3+pair] ? offered[2*pair+1] : ~offered[2*pair];
+    end
 
-    upper = tree[1+pick[2]] ? (|quad[3:2]) : ~|quad[1:0];
-    pick[1] = upper;
-    pair = upper ? quad[3:2] : quad[1:0];
-
-    upper = tree[3+{pick[2], pick[1]}] ? pair[1] : ~pair[0];
-    pick[0] = upper;
+    pick[2] = upper[0];
+    pick[1] = upper[1+pick[2]];
+    pick[0] = upper[3+{pick[2], pick[1]}];
     return pick;
   endfunction
 
@@ -97,8 +98,13 @@ module zam_fill_victim
   logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_invalid;
   logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_unwatched;
   logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] free_any;
-  logic      [CANDIDATES-1:0][ ZAM_WAYS-1:0] candidates;
+  logic      [CANDIDATES-1:0]                has_invalid;
+  logic      [CANDIDATES-1:0]                has_unwatched;
+  logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way_invalid;
+  logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way_unwatched;
+  logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way_any;
   logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way;
+  logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way_empty;
   logic      [CANDIDATES-1:0]                snapshot_match;
   logic      [CANDIDATES-1:0]                way_found;
   choice_t   [CANDIDATES-1:0]                choice;
@@ -184,35 +190,49 @@ module zam_fill_victim
     assign free_unwatched[candidate] = free_any[candidate] & ~snap_q[candidate].invalid
         & ~snap_q[candidate].watched;
 
-    always_comb begin
-      if (|free_invalid[candidate]) begin
-        candidates[candidate] = free_invalid[candidate];
-      end else if (|free_unwatched[candidate]) begin
-        candidates[candidate] = free_unwatched[candidate];
-      end else begin
-        candidates[candidate] = free_any[candidate];
-      end
-    end
+    assign has_invalid[candidate] = |free_invalid[candidate];
+    assign has_unwatched[candidate] = |free_unwatched[candidate];
+    assign way_found[candidate] = |free_any[candidate];
 
     // MASKED PLRU WALK
-    assign way[candidate] = plru_walk(snap_q[candidate].plru, candidates[candidate]);
+    // Each class is walked on its own and the class flags pick the way
+    // afterwards, so the flags and the walk settle side by side.
+    assign way_invalid[candidate] = plru_walk(snap_q[candidate].plru, free_invalid[candidate]);
+    assign way_unwatched[candidate] = plru_walk(snap_q[candidate].plru, free_unwatched[candidate]);
+    assign way_any[candidate] = plru_walk(snap_q[candidate].plru, free_any[candidate]);
+
+    always_comb begin
+      if (has_invalid[candidate]) begin
+        way[candidate] = way_invalid[candidate];
+      end else if (has_unwatched[candidate]) begin
+        way[candidate] = way_unwatched[candidate];
+      end else begin
+        way[candidate] = way_any[candidate];
+      end
+    end
 
     // RESULT
     // A request without a snapshot of its own set is held for a cycle
     // instead of reading the ways live. The tracker names every set a cycle
     // ahead, so this is a guard against a wrong set and does not fire in
     // operation. A table entry is needed only when the way holds a line.
+    //
+    // A picked way is invalid exactly when the class of invalid ways has a
+    // candidate, so the valid bit and the grant come from the class flags
+    // and not through the walk. With no candidate the walk follows the tree
+    // alone, and that way's bit is read from the snapshot.
+    assign way_empty[candidate] = plru_walk(snap_q[candidate].plru, '0);
     assign snapshot_match[candidate] = snap_valid_q[candidate]
         && (snap_q[candidate].set == req_set);
-    assign way_found[candidate] = |candidates[candidate];
     assign choice[candidate].slot = {snap_q[candidate].set, way[candidate]};
-    assign choice[candidate].victim_valid = ~snap_q[candidate].invalid[way[candidate]];
+    assign choice[candidate].victim_valid = way_found[candidate] ? !has_invalid[candidate]
+        : !snap_q[candidate].invalid[way_empty[candidate]];
     assign choice[candidate].victim_line_addr = {
       snap_q[candidate].tag[way[candidate]], snap_q[candidate].set
     };
     assign choice[candidate].victim_poison = snap_q[candidate].poison[way[candidate]];
     assign choice_grant[candidate] = snapshot_match[candidate] && way_found[candidate]
-        && (!choice[candidate].victim_valid || table_room_i);
+        && (has_invalid[candidate] || table_room_i);
   end
 
   // GRANT

@@ -152,6 +152,28 @@ module zam_lb_directory
   assign evict_valid_o = alloc_valid_i && |evict_set_used;
   assign evict_slot_o  = alloc_slot_i;
 
+  // HELD POISON
+  // A held report is registered before its slot is decoded, because the slot
+  // comes from the fill tag through the MSHR file late in the cycle. The
+  // poison bits are written in the cycle after the last beat, and the slot
+  // is never reported ready before the cycle after that.
+  logic      [ZAM_FILL_LANES-1:0]                held_valid_q;
+  zam_slot_t [ZAM_FILL_LANES-1:0]                held_slot_q;
+  logic      [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] held_poison_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+    end else begin
+      held_valid_q <= held_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_slot_q   <= held_slot_i;
+    held_poison_q <= held_poison_i;
+  end
+
   // SLOT STATE
   // At most one residency event reaches a slot in a cycle; the order below
   // only settles overlaps that the engines never produce.
@@ -182,8 +204,8 @@ module zam_lb_directory
     end
 
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
-      if (held_valid_i[lane]) begin
-        poison_d[held_slot_i[lane]] = held_poison_i[lane];
+      if (held_valid_q[lane]) begin
+        poison_d[held_slot_q[lane]] = held_poison_q[lane];
       end
     end
 

@@ -38,6 +38,8 @@ module zam_line_buffer_chk
     input zam_slot_t                            release_slot_i,
     input logic            [ZAM_FILL_LANES-1:0] held_valid_i,
     input zam_slot_t       [ZAM_FILL_LANES-1:0] held_slot_i,
+    input logic                                 ready_valid_i,
+    input zam_slot_t                            ready_slot_i,
 
     // BANK PORTS
     input logic           [ZAM_WORDS-1:0] fill_valid_i,
@@ -308,6 +310,15 @@ module zam_line_buffer_chk
   a_held_slots_differ :
   assert property (&held_valid_i |-> held_slot_i[0] != held_slot_i[1]);
 
+  // The directory writes the poison of a held line one cycle late, so the
+  // line must not turn valid in the cycle of its last beat or the next one.
+  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held_ready
+    a_ready_after_held_poison :
+    assert property (held_valid_i[lane]
+                     |-> !(ready_valid_i && ready_slot_i == held_slot_i[lane])
+                     ##1 !(ready_valid_i && ready_slot_i == $past(held_slot_i[lane])));
+  end
+
   // WATCH
   a_arm_only_wait :
   assert property (arm_valid_i |-> write_stage_valid
@@ -444,6 +455,8 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .release_slot_i         (residency.release_slot),
     .held_valid_i           (residency.held_valid),
     .held_slot_i            (residency.held_slot),
+    .ready_valid_i          (residency.ready_valid),
+    .ready_slot_i           (residency.ready_slot),
     .fill_valid_i           (bank.fill_valid),
     .fill_slot_i            (bank.fill_slot),
     .fill_ready_i           (bank.fill_ready),

@@ -567,6 +567,7 @@ module tb_line_buffer;
     int             words_pushed;
     int             words_written;
     bit             held_sent;
+    int             held_at;
     logic [1:0]     poison;
     int             wait_until;
     logic [63:0]    data[ZAM_WORDS];
@@ -612,6 +613,9 @@ module tb_line_buffer;
   bit                    ev_held              [ZAM_FILL_LANES];
   int                    ev_held_slot         [ZAM_FILL_LANES];
   logic            [1:0] ev_held_poison       [ZAM_FILL_LANES];
+  bit                    held_last            [ZAM_FILL_LANES];  // written a cycle late
+  int                    held_last_slot       [ZAM_FILL_LANES];
+  logic            [1:0] held_last_poison     [ZAM_FILL_LANES];
   bit                    ev_ready;
   int                    ev_ready_slot;
   bit                    ev_readout_done;
@@ -655,6 +659,7 @@ module tb_line_buffer;
     job.words_pushed = 0;
     job.words_written = 0;
     job.held_sent = 1'b0;
+    job.held_at = 0;
     job.poison = ($urandom_range(99) < poison_percent) ? 2'($urandom_range(1, 3)) : 2'b00;
     job.wait_until = now + $urandom_range(3);
     for (int word = 0; word < ZAM_WORDS; word++) job.data[word] = random_word();
@@ -738,8 +743,9 @@ module tb_line_buffer;
               ) == 0)) begin
             held_candidates.push_back(index);
           end
-          // All words in the banks, at the earliest in the cycle after the held report
-          if (fill_jobs[index].held_sent && fill_jobs[index].words_written == ZAM_WORDS
+          // All words in the banks, at the earliest two cycles after the held report
+          if (fill_jobs[index].held_sent && now - fill_jobs[index].held_at >= 2
+              && fill_jobs[index].words_written == ZAM_WORDS
               && fill_jobs[index].readout_done_sent && !ready_taken) begin
             ready_taken = 1'b1;
             ev_ready = 1'b1;
@@ -763,6 +769,7 @@ module tb_line_buffer;
       ev_held_slot[lane] = fill_jobs[index].slot;
       ev_held_poison[lane] = fill_jobs[index].poison;
       fill_jobs[index].held_sent = 1'b1;
+      fill_jobs[index].held_at = now;
     end
     if (held_candidates.size() >= 2) held_pairs++;
   endtask
@@ -1318,7 +1325,10 @@ module tb_line_buffer;
     if (ev_readout_done) m_readout_wait[ev_readout_done_slot] = 1'b0;
     if (ev_filling) m_state[ev_filling_slot] = ZAM_SLOT_FILLING;
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
-      if (ev_held[lane]) m_poison[ev_held_slot[lane]] = ev_held_poison[lane];
+      if (held_last[lane]) m_poison[held_last_slot[lane]] = held_last_poison[lane];
+      held_last[lane] = ev_held[lane];
+      held_last_slot[lane] = ev_held_slot[lane];
+      held_last_poison[lane] = ev_held_poison[lane];
     end
     if (ev_ready) begin
       m_state[ev_ready_slot] = ZAM_SLOT_VALID;
@@ -1456,6 +1466,7 @@ module tb_line_buffer;
     if (reset_left == 0) begin
       rst_n = 1'b1;
       reset_model();
+      held_last = '{default: 1'b0};
       expect_q.delete();
       pass_err_q.delete();
       readout_err_q.delete();
