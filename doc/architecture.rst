@@ -255,7 +255,9 @@ Slot states are invalid, need-fill, filling, valid and draining. An MSHR is free
 
 The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. The pending-write-back table keeps the address of every line from victim choice or recall readout until its acknowledge. No ReadUnique goes out for a line in the table, nor for a line with a recall between acceptance and response. Write-back staging copies a victim's address from the table when it takes the readout, and the bank reads of that readout carry it for the ECC error log.
 
-Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. A fill with a poisoned beat is logged once, with the first word of its first poisoned beat, one cycle after its last beat at the earliest. Both fill lanes can deliver a last beat in one cycle while the error log takes one error per cycle, so ``zam_fill_poison`` queues the reports in arrival order, lane 0 ahead of lane 1. The queue is two FIFO banks that are written and read in turn, which lets two reports enter in one cycle. A fill takes two beats on one lane and at most 32 are outstanding, so last beats outrun one per cycle by at most 16, and at most 16 reports wait at the end of a cycle. Each bank holds nine, one more than half of that bound, because with 15 waiting the bank being read holds eight and can take the second of two new reports in the cycle it is popped, and the FIFO refuses a push while full even when it is popped. The fill engine checker asserts the bound of 16, and the checker of ``zam_fill_poison`` asserts that no report meets a full bank and that every poisoned fill is logged once, in order.
+Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. The slot of a last beat is read from the MSHR file by the lane tag, late in the cycle, so the directory registers the held report before it decodes the slot and writes the beat poison bits one cycle after the last beat. Nothing reads them earlier, because the slot is filling and not offered to victim choice until it is valid, and fill staging reports it ready three cycles after the last beat at the earliest. The line buffer checker asserts that no slot is reported ready in the cycle of its last beat or the next one.
+
+A fill with a poisoned beat is logged once, with the first word of its first poisoned beat, one cycle after its last beat at the earliest. Both fill lanes can deliver a last beat in one cycle while the error log takes one error per cycle, so ``zam_fill_poison`` queues the reports in arrival order, lane 0 ahead of lane 1. The queue is two FIFO banks that are written and read in turn, which lets two reports enter in one cycle. A fill takes two beats on one lane and at most 32 are outstanding, so last beats outrun one per cycle by at most 16, and at most 16 reports wait at the end of a cycle. Each bank holds nine, one more than half of that bound, because with 15 waiting the bank being read holds eight and can take the second of two new reports in the cycle it is popped, and the FIFO refuses a push while full even when it is popped. The fill engine checker asserts the bound of 16, and the checker of ``zam_fill_poison`` asserts that no report meets a full bank and that every poisoned fill is logged once, in order.
 
 Victim stage
 ------------
@@ -286,7 +288,7 @@ Victim choice is split over the two append cycles, and the choice cycle reads no
 
 In that cycle, the snapshot cycle, the fill engine registers the eight ways of both sets and ``advance``. Per way it keeps the invalid bit, one blocked bit (need-fill, filling or draining, busy in the tracker, appended, recalled or granted), the watched bit, the tag and the two beat poison bits, and per set the pLRU bits.
 
-In the next cycle, the choice cycle, the preference classes and the masked pLRU walk run on both snapshots side by side. Each snapshot gives a finished result: the slot, the victim's valid bit, address and poison, whether a way was found, and whether its set is the set of the request. The registered ``advance`` then picks the result of the op now in A2. It drives only this last select in front of the grant, slot and victim outputs.
+In the next cycle, the choice cycle, the preference classes and the masked pLRU walk run on both snapshots side by side. Each class is walked on its own and the class flags pick the way. The walk picks an invalid way exactly when the class of invalid ways has a candidate, so the grant and the victim's valid bit come from the class flags and do not wait for the walk. Each snapshot gives a finished result: the slot, the victim's valid bit, address and poison, whether a way was found, and whether its set is the set of the request. The registered ``advance`` then picks the result of the op now in A2. It drives only this last select in front of the grant, slot and victim outputs.
 
 The snapshot shows the state at the start of the snapshot cycle. The events of that cycle that change a way are applied as corrections:
 
@@ -317,7 +319,7 @@ The victim's poison bits go to the pending-write-back table from the snapshot, n
 
 The snapshot bits equal the directory bits in the grant cycle for every way that can be granted, because poison only changes on ways that are masked:
 
-- A fill writes its poison when its last beat is accepted. The slot is need-fill or filling then, and ``ready_valid`` follows three cycles later at the earliest, after the words have passed through fill staging.
+- A fill's poison is written in the cycle after its last beat is accepted (see Residency). The slot is need-fill or filling then, and ``ready_valid`` follows three cycles after the last beat at the earliest, after the words have passed through fill staging.
 - A double-bit error found by a pass is written at the end of P1. The pass retires four cycles later, and ``free_valid`` needs no pass of the slot at P0 to P4, so the bits are in the directory before the snapshot cycle of a freed way.
 - A release or an allocation clears the bits. A released way is draining and recalled, and an allocated way is blocked in the snapshot as the last grant.
 

@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Row 23 was found by a review of the move of the poisoned-fill reports into the fill engine, in queue logic that the move carried over unchanged. Rows 24 and 25 were found by a review of the third append cycle and of the merge rule that came with it, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test and a review of a registered blocked flag in the pending-write-back table, which was then taken out. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``) and the unit syntheses (``syn/synth.sh``).
+Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Row 23 was found by a review of the move of the poisoned-fill reports into the fill engine, in queue logic that the move carried over unchanged. Rows 24 and 25 were found by a review of the third append cycle and of the merge rule that came with it, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test and a review of a registered blocked flag in the pending-write-back table, which was then taken out. Row 30 is the case that the one-cycle delay of held poison in the directory must cover, written ahead of the review of that change. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``) and the unit syntheses (``syn/synth.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -158,3 +158,8 @@ Each fault below was shown with a concrete case against the architecture before 
      - missed target
      - The register was taken out. The flags are combinational again, and the input-to-output path of the table's own layout stays open (Synthesis, section Units without a pass).
      - Fill engine unit test, phase "miss stream, 90% ports", seeds 1 to 3.
+   * - 30
+     - The directory writes a fill's poison bits one cycle after the last beat. If slot S were reported ready in that cycle or the one before, the victim snapshot of the ready cycle would register S as a free valid way with its old poison bits, and a pass could issue on S before the bits are written, so a poisoned line would be evicted or operated on as clean.
+     - data corruption if the order were broken
+     - Fill staging reports a slot ready three cycles after its last beat at the earliest, one cycle more than the delay needs. A release, an allocation or a double-bit error cannot reach a filling slot, so no other poison write meets the delayed one.
+     - Line buffer checker ``a_ready_after_held_poison``. Fill engine checker ``a_victim_poison``. Line buffer unit test, whose model writes the poison one cycle after the held report and checks the directory every cycle. Top-level tests with poisoned fills.

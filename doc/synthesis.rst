@@ -171,7 +171,8 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 ``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
-``zam_lb_directory``                    30,295  331.6        331.6        1,034.5      944.4        1,870.7
+``zam_lb_directory``                    30,425  307.5        307.5        1,031.3      911.7        1,663.6
+``zam_fill_victim``                     31,479  608.3        608.3        791.1        780.0        1,473.1
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
 ``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
@@ -205,9 +206,24 @@ abc is given the clock period but not the port delays, so it maps a path from an
 
 Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, 4,872 for the pending-write-back table with its submodules flattened, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and their scripts are not in the tree. Each change passed the unit test of its unit, the top-level tests and the mutant rows of its unit before it was merged.
 
+The victim choice was restructured for the placed run of the block, whose worst paths between registers ran from the victim snapshot through the directory allocation into the directory's poison bits and tags (Whole block, placed). ``zam_fill_victim`` now walks each preference class on its own and lets the class flags pick the way, and every node of the walk decides its turn from the candidates below it. The picked way is invalid exactly when the class of invalid ways has a candidate, so the grant and ``victim_valid_o`` come from the class flags and not through the walk. The figures below are of unit runs before and after, with the levels from ``synth_report.txt`` and, for ``grant_o``, from a timing query on the same netlist.
+
+==========================================  ==================  ==================
+Path from the snapshot flops                Before              After
+==========================================  ==================  ==================
+``grant_o``                                 16 levels, 682.7    6 levels, 1,131.6
+``slot_o``                                  14 levels, 761.4    11 levels, 899.4
+``victim_valid_o``                          17 levels, 679.9    11 levels, 974.7
+``victim_line_addr_o``                      17 levels, 679.1    15 levels, 780.0
+==========================================  ==================  ==================
+
+Slacks are in ps. The unit grew from 28,282 to 31,479 cells. The change was proven equal to its previous form as above (1,705 cells). A per-slot decode of the directory allocation, with the allocation applied last in each slot's update, was also tried. It was proven equal too, but its unit run gave the path from ``alloc_slot_i`` into the tags 1,015.1 ps against 1,035.8 ps before, so it was not kept.
+
 The combiner's sign extension moved into the package (``zam_sign_extend``), which a proof of the same form gives as 12,896 cells with the register files as black boxes.
 
 ``zam_fill_wb_stage`` gained a register instead. The recall force had run through the slot match and the age pick of the victim readouts into ``read_line_addr_o`` within the cycle. The match is now registered, so a forced victim is read first from the cycle after the force, while ``forced_wait_o`` still follows the force in its own cycle (152.7 to 465.9 ps). The recall tests keep their worst write-back latency of 21 cycles.
+
+The directory also gained a register. It registers the held-line reports before it decodes their slots, so the beat poison bits of a fill are written one cycle after its last beat (Architecture, section Residency). The slot comes from the lane tag through the MSHR file, and in the placed run this path ended at the poison bits with -1,636.9 ps (37 cells, 256 endpoints). In the unit run the held inputs now end at 20 flops, and the path from those flops into the poison bits has 11 levels and 1,663.6 ps. Against the previous directory behind one register on the held inputs, the proof as above gives 5,780 cells. The lookup, which did not change, went from 331.6 to 307.5 ps in the same run, because abc mapped the unit differently. The line buffer unit test, whose model writes the poison a cycle after the held report, and the top-level tests cover the delay.
 
 Forwarding loop and prefix adds
 -------------------------------
