@@ -217,7 +217,7 @@ Path from the snapshot flops                Before              After
 ``victim_line_addr_o``                      17 levels, 679.1    15 levels, 780.0
 ==========================================  ==================  ==================
 
-Slacks are in ps. The unit grew from 28,282 to 31,479 cells. The change was proven equal to its previous form as above (1,705 cells). A per-slot decode of the directory allocation, with the allocation applied last in each slot's update, was also tried. It was proven equal too, but its unit run gave the path from ``alloc_slot_i`` into the tags 1,015.1 ps against 1,035.8 ps before, so it was not kept.
+Slacks are in ps. The unit grew from 28,282 to 31,479 cells. The change was proven equal to its previous form as above (1,705 cells).
 
 The combiner's sign extension moved into the package (``zam_sign_extend``), which a proof of the same form gives as 12,896 cells with the register files as black boxes.
 
