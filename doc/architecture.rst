@@ -253,6 +253,8 @@ Residency
 
 Slot states are invalid, need-fill, filling, valid and draining. An MSHR is freed in the cycle the last fill beat is accepted, because the data then sits in fill staging, and a freed MSHR sends the next waiting ReadUnique in the following cycle. The slot becomes valid when all eight words are in the banks. Fill words for a slot wait until its victim readout is complete.
 
+Fill staging keeps every accepted beat in a beat buffer until its four words are in the banks. Lane 0 takes the lowest free buffer and lane 1 the next one, or the lowest when lane 0 is idle. Both picks are held one-hot in flops and chosen a cycle ahead from the buffers that are free, emptied and taken in that cycle, once for each number of beats taken, so the load enable of a data register is a beat valid gated with a pick flop. A buffer that empties in one cycle can take a beat in the next. The fill engine checker asserts that the picks are the two lowest free buffers.
+
 The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. The pending-write-back table keeps the address of every line from victim choice or recall readout until its acknowledge. No ReadUnique goes out for a line in the table, nor for a line with a recall between acceptance and response. Write-back staging copies a victim's address from the table when it takes the readout, and the bank reads of that readout carry it for the ECC error log.
 
 Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. A fill with a poisoned beat is logged once, with the first word of its first poisoned beat, one cycle after its last beat at the earliest. Both fill lanes can deliver a last beat in one cycle while the error log takes one error per cycle, so ``zam_fill_poison`` queues the reports in arrival order, lane 0 ahead of lane 1. The queue is two FIFO banks that are written and read in turn, which lets two reports enter in one cycle. A fill takes two beats on one lane and at most 32 are outstanding, so last beats outrun one per cycle by at most 16, and at most 16 reports wait at the end of a cycle. Each bank holds nine, one more than half of that bound, because with 15 waiting the bank being read holds eight and can take the second of two new reports in the cycle it is popped, and the FIFO refuses a push while full even when it is popped. The fill engine checker asserts the bound of 16, and the checker of ``zam_fill_poison`` asserts that no report meets a full bank and that every poisoned fill is logged once, in order.

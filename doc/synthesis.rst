@@ -174,13 +174,13 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 ``zam_lb_directory``                    30,295  331.6        331.6        1,034.5      944.4        1,870.7
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
-``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
+``zam_fill_stage`` (16-bit words)       25,016  412.1        412.1        748.6        855.8        1,317.6
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
 ``zam_fill_mshr``                       23,290  394.3        394.3        779.6        1,170.4      897.4
 ``zam_fill_wb_stage``                   21,162  465.9        465.9        1,125.5      886.3        1,573.1
 ``zam_combiner``                        23,054  363.1        363.1        631.3        981.7        1,176.3
 ``zam_fill_wb_lanes``                   17,237  312.8        312.8        776.7        927.5        1,373.0
-``zam_fill_stage`` (four 64-bit)        14,177  456.8        456.8        945.5        977.2        1,453.9
+``zam_fill_stage`` (four 64-bit)        13,592  456.3        456.3        932.8        984.2        1,488.1
 ``zam_lb_bank_sched``                   9,775   435.6        435.6        1,090.7      1,269.1      1,763.4
 ``zam_fp_alu``                          6,613   316.2        n/a          n/a          n/a          n/a
 ``zam_lb_bank_array``                   5,118   619.0        none         1,125.1      619.0        none
@@ -208,6 +208,26 @@ Each changed unit was proven equal to its previous form with Yosys (``read_slang
 The combiner's sign extension moved into the package (``zam_sign_extend``), which a proof of the same form gives as 12,896 cells with the register files as black boxes.
 
 ``zam_fill_wb_stage`` gained a register instead. The recall force had run through the slot match and the age pick of the victim readouts into ``read_line_addr_o`` within the cycle. The match is now registered, so a forced victim is read first from the cycle after the force, while ``forced_wait_o`` still follows the force in its own cycle (152.7 to 465.9 ps). The recall tests keep their worst write-back latency of 21 cycles.
+
+Register paths
+--------------
+
+Fill staging loaded its data registers through an index pick. The load enables and the lane select of ``data_q`` came from ``valid_q`` through two find-first encoders, the index select of lane 1 and a decode per buffer, and in the placed run of the block this path failed by 1,520.7 ps from ``valid_q[4]`` and by 1,148.1 ps from ``lrd0_valid_i`` (Whole block, placed). Both buffer picks are now one-hot flops, chosen a cycle ahead for each number of beats taken (Architecture, section Residency). A load enable is then a beat valid and a pick flop in one gate, ahead of the buffer tree and the lane select. The next picks start at ``fill_ready_i`` and the buffer state and end at the 32 pick flops. No port moves a cycle.
+
+We measured the module with unit synthesis, ``syn/synth.sh build/<name> DESIGN_NAME=zam_fill_stage`` with no top parameters for the default size and with the two parameter sets of ``syn/pnr_units.txt``, and read the paths into ``data_q`` from the netlist with OpenSTA. Slacks are at WC in ps, and levels count the cells after the launch point.
+
+=============================  ======  ===========  =========  ==========  ======================  ==============================
+Size and RTL                   Cells   Worst slack  In to reg  Reg to reg  Register to ``data_q``  ``beat_valid_i`` to ``data_q``
+=============================  ======  ===========  =========  ==========  ======================  ==============================
+16 buffers of 64 bits, before  53,365  420.4        734.0      1,301.2     1,312.4 (17 levels)     1,036.6 (10 levels)
+16 buffers of 64 bits, after   53,729  412.6        777.3      1,346.1     1,755.0 (8 levels)      1,089.3 (8 levels)
+16 buffers of 16 bits, before  25,150  378.9        705.8      1,281.2     1,281.7 (16 levels)     1,062.3 (9 levels)
+16 buffers of 16 bits, after   25,016  412.1        748.6      1,317.6     1,784.4 (6 levels)      1,095.4 (8 levels)
+4 buffers of 64 bits, before   14,177  456.8        945.5      1,453.9     1,651.1 (9 levels)      1,047.1 (11 levels)
+4 buffers of 64 bits, after    13,592  456.3        932.8      1,488.1     1,755.0 (7 levels)      1,177.8 (7 levels)
+=============================  ======  ===========  =========  ==========  ======================  ==============================
+
+In every run the worst path is still ``force_slot_i`` to ``forced_wait_o``, from an input to an output. From ``beat_valid_i`` into ``data_q`` the default size has three buffers, the enable gate, two buffers and the two levels of the lane select. At the default size the worst path into the pick flops runs from ``rst_ni`` through the bank handshakes (813.8 ps, 16 levels), and from ``fill_ready_i`` it has 839.5 ps and 14 levels. No net on these paths drives more than 10 loads, before or after, because synthesis buffers the enables in trees.
 
 Forwarding loop and prefix adds
 -------------------------------
@@ -306,7 +326,7 @@ Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup B
 
 Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. Three units have less setup slack at WC with the current SDC than with the previous one: ``zam_fp_alu`` 44.0 ps against 120.1 ps, from ``fmt_i`` into its first stage, ``zam_barrier`` 51.9 ps against 234.2 ps, from ``ctrl_i`` into ``out_barrier_q``, and ``zam_watch_table`` 108.6 ps against 116.1 ps. Their inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
-With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage`` is ``zam_fill_stage`` with 16 buffers of 16-bit words, and ``fill_stage_wide`` the same module with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out. The ``fill_stage_wide`` run is of the staging RTL before its room and wait flags were restructured (Port paths), and unit synthesis gives the shipped form 456.8 ps against 439.6 ps before. The detailed routes of ``fill_mshr`` and ``fill_wb_lanes`` took 81 and 76 minutes and peaked at 9.4 and 7.9 GB, beside unit syntheses and test builds.
+With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage`` is ``zam_fill_stage`` with 16 buffers of 16-bit words, and ``fill_stage_wide`` the same module with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out. The ``fill_stage_wide`` run is of the staging RTL before its room and wait flags were restructured (Port paths), and unit synthesis gives the shipped form 456.3 ps against 439.6 ps before. The detailed routes of ``fill_mshr`` and ``fill_wb_lanes`` took 81 and 76 minutes and peaked at 9.4 and 7.9 GB, beside unit syntheses and test builds.
 
 Units without a pass
 --------------------
@@ -380,7 +400,7 @@ inputs to ``u_ingress``                                      -844.3    422
 
 - The reset copies answered the reset group. Before them, 10,811 failing endpoints started at the single reset register. Now the worst path from a reset copy fails by 272.6 ps, into ``u_tracker.u_issue``.
 - The line-port inputs into the directory's poison bits, the staging buffers and the MSHR file fail by 1.1 to 1.6 ns. They carry 30 % of the cycle and enter at the die edge, far from most of their loads.
-- Inside fill staging, a buffer's valid flag fails by up to 1,520.7 ps into the data registers (``valid_q[4]`` to ``data_q``). Its unit layouts time the data select at 16-bit words or with four buffers only, and this path spans the full 16 buffers of 64-bit words.
+- Inside fill staging, a buffer's valid flag fails by up to 1,520.7 ps into the data registers (``valid_q[4]`` to ``data_q``). Its unit layouts time the data select at 16-bit words or with four buffers only, and this path spans the full 16 buffers of 64-bit words. The data registers now load from registered buffer picks (Register paths).
 - The recall engine still reaches the tracker within the cycle through the lookup's release correction, and the tracker's own paths into its issue and chain units fail on wire length, although the tracker passes its own layout.
 - The buffering made the worst slack worse than the earlier run without a fan-out limit (-1,126.7 ps and 21,946 endpoints, on the RTL before the reset copies), so a buffer tree alone does not close these paths.
 

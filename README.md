@@ -119,7 +119,7 @@ The protocol models pass in `make model` (672,029 and 3,666,534 states). `make s
 
 ## Known issues
 
-- The placed run of the whole block fails setup at WC by 1,636.9 ps on 24,326 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time and was stopped after 20 minutes at -428.6 ps, far from the end of its first pass, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the line-port inputs into the directory's poison bits, fill staging and the MSHR file, a buffer's valid flag into the full-width data registers of fill staging, the recall engine into the tracker through the lookup's release correction, and the tracker into its issue and chain units. None of these has been restructured (Synthesis, section Whole block, placed).
+- The placed run of the whole block fails setup at WC by 1,636.9 ps on 24,326 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time and was stopped after 20 minutes at -428.6 ps, far from the end of its first pass, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the line-port inputs into the directory's poison bits, fill staging and the MSHR file, a buffer's valid flag into the full-width data registers of fill staging, the recall engine into the tracker through the lookup's release correction, and the tracker into its issue and chain units. Of these, only the staging data registers have been restructured since, to load from registered buffer picks (Synthesis, sections Whole block, placed and Register paths).
 - Layout is not complete, so `make pnr` on the whole list fails. Twenty of the 23 listed units pass. `fill_table` missed setup at WC by 16.1 ps on `commit_line_addr_i` to `commit_blocked_o`, an input-to-output path, and its shipped RTL, with each line compare in a kept submodule (397.5 ps in unit synthesis against 275.9 ps), has not been laid out. A register on that flag cost the fill engine bench its 0.78 miss-stream floor and was taken out (Design review, row 29). `lb_directory` has no counted run on its shipped RTL: one run was stopped as the third layout at once, and the next was killed for memory in its detailed route beside the recall engine's, after the clock tree step had left -0.18 ps of setup slack at WC. `fill_victim` has had no run with the current SDC, and the passing run of `fill_stage_wide` is of the staging RTL before its room and wait flags were restructured (Synthesis, section Units without a pass).
 - `make gatesim` and `make gate-x` ran on the flat netlist of the shipped RTL before write-back staging registered its force match. The directory lookup and the combiner's sign extension changed since, and both were proven equal to their earlier form. `make synth` and `make synth-hier` have not run on the RTL with the registered force match (Synthesis, section Not run).
 - Two units without a passing layout keep less than 400 ps of setup slack in unit synthesis on port-to-port paths, `lb_directory` 331.6 ps and `fill_table` 397.5 ps, while layout cost the units with both figures 63.2 to 330.3 ps (Synthesis, section Unit synthesis).
