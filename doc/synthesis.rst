@@ -229,7 +229,7 @@ Size and RTL                   Cells   Worst slack  In to reg  Reg to reg  Regis
 
 In every run the worst path is still ``force_slot_i`` to ``forced_wait_o``, from an input to an output. From ``beat_valid_i`` into ``data_q`` the default size has three buffers, the enable gate, two buffers and the two levels of the lane select. At the default size the worst path into the pick flops runs from ``rst_ni`` through the bank handshakes (813.8 ps, 16 levels), and from ``fill_ready_i`` it has 839.5 ps and 14 levels. No net on these paths drives more than 10 loads, before or after, because synthesis buffers the enables in trees.
 
-The new form was proven equal to the old one with the Yosys flow of Port paths: 3,844 cells with four buffers of 1-bit words, 5,356 with four buffers of 64-bit words and 8,814 with 16 buffers of 16-bit words. ``equiv_simple`` leaves the registers that the picks load, and ``equiv_induct`` proves them at its default depth of four cycles, over which a pick flop follows from the buffer state one cycle earlier. The fill engine unit test prints the same summary on all three seeds before and after.
+The new form was proven equal to the old one with the Yosys flow of Port paths: 3,844 cells with four buffers of 1-bit words, 5,356 with four buffers of 64-bit words, 8,814 with 16 buffers of 16-bit words and 12,270 at the default size. ``equiv_simple`` leaves the registers that the picks load, and ``equiv_induct`` proves them at its default depth of four cycles, over which a pick flop follows from the buffer state one cycle earlier. The fill engine unit test prints the same summary on all three seeds before and after.
 
 Forwarding loop and prefix adds
 -------------------------------
