@@ -200,11 +200,15 @@ task test_poison_fill_lanes();
   int tags_logged = 0;
   bit tag_logged[32];
   bit [1:0] lane_logged = '0;
+  bit reached = 1'b0;
+  int round;
   void'($value$plusargs("rounds=%d", rounds));
   env.llc.measure = 1'b1;
   start_fill_watch();
 
-  for (int round = 0; round < rounds; round++) begin
+  // Rounds are added, up to four times the count, while a case is missing,
+  // because in 24 rounds a tag is never logged alone on about one seed in five.
+  for (round = 0; round < rounds || (!reached && round < 4 * rounds); round++) begin
     zam_tb_lines_t lines;
     int labels[$];
     int next = 0;
@@ -267,14 +271,16 @@ task test_poison_fill_lanes();
       groups++;
       next += size;
     end
+    reached = tags_logged == 32 && lane_logged == 2'b11 && mixed_same_cycle > 0 &&
+        both_same_cycle > 0 && adjacent > 0;
   end
   env.llc.measure = 1'b0;
   check_fill_watch();
   expect_true(
-      tags_logged == 32 && lane_logged == 2'b11 && mixed_same_cycle > 0 &&
-                  both_same_cycle > 0 && adjacent > 0,
+      reached,
       $sformatf(
-      "cases not reached: %0d tags logged alone, lanes %b, %0d mixed, %0d double, %0d adjacent",
+      "cases not reached in %0d rounds: %0d tags logged alone, lanes %b, %0d mixed, %0d double, %0d adjacent",
+      round,
       tags_logged,
       lane_logged,
       mixed_same_cycle,
@@ -282,7 +288,8 @@ task test_poison_fill_lanes();
       adjacent
       ));
   finish(1'b1, $sformatf(
-         "%0d poisoned fills in %0d groups, all 32 tags logged, %0d with a clean fill in the same cycle, %0d with two poisoned, %0d with one in the next cycle",
+         "%0d rounds, %0d poisoned fills in %0d groups, all 32 tags logged, %0d with a clean fill in the same cycle, %0d with two poisoned, %0d with one in the next cycle",
+         round,
          poisoned_total,
          groups,
          mixed_same_cycle,
