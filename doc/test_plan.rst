@@ -309,7 +309,7 @@ Error, register and reset tests
      - POISON for every op, ``ERRLOG_OVERFLOW`` counts every poisoned fill after the logged one, log holds a line of the first pair, interrupt status
      - U6
    * - ``poison_fill_lanes``
-     - 24 rounds of 32 held fills, so every tag takes part, about half poisoned in beat 0, beat 1 or both, released in groups of one to six that finish on both lanes in the same and in adjacent cycles
+     - 24 rounds of 32 held fills, and more, up to 96, while a case below is still missing, so every tag takes part, about half poisoned in beat 0, beat 1 or both, released in groups of one to six that finish on both lanes in the same and in adjacent cycles
      - after each group the log holds the line of the first poisoned fill (either one when two finish in that cycle) with kind 1, ``ERRLOG_OVERFLOW`` counts the others once, ``IRQ_STATUS.POISON``, the log empty when the group had none, every tag seen in the log
      - U6
    * - ``poison_mshr_reuse``
