@@ -647,6 +647,10 @@ module tb_line_buffer;
 
   task automatic start_fill(int slot, bit refill_only);
     fill_job_t job;
+    if (slot < 0) begin
+      fail("no slot left for a fill");
+      return;
+    end
     job.slot = slot;
     job.line = refill_only ? m_line[slot] : new_line_for(slot);
     job.refill_only = refill_only;
@@ -2007,6 +2011,7 @@ module tb_line_buffer;
     end_phase();
 
     begin_phase("two fills held in one cycle");
+    fill_slots(24);
     held_pairs = 0;
     held_in_pairs = 1'b1;
     poison_percent = 50;
