@@ -2,7 +2,7 @@
 Synthesis
 =========
 
-The block is synthesized flat for ASAP7 with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner (WC, the SS libraries at 0.63 V and 100 C). The register files are the platform's ``fakeregfile_128x64`` and ``fakeregfile_64x64`` macros behind ``zam_rf_1r1w``, so synthesis reads them as black boxes from their LEF and Liberty views. No other array is over the flow's 4,096-bit memory limit. At 389,012 cells the block is far past the size that the flow places and routes in one run, so layout runs unit by unit from the same config and SDC (Layout).
+The block is synthesized flat for ASAP7 with the OpenROAD flow scripts (ORFS) and timed with OpenSTA at the slow corner (WC, the SS libraries at 0.63 V and 100 C). The register files are the platform's ``fakeregfile_128x64`` and ``fakeregfile_64x64`` macros behind ``zam_rf_1r1w``, so synthesis reads them as black boxes from their LEF and Liberty views. No other array is over the flow's 4,096-bit memory limit. At 386,007 cells the block is far past the size that the flow places and routes in one run, so layout runs unit by unit from the same config and SDC (Layout).
 
 ``make synth`` runs ``syn/synth.sh build/synth``, which needs ``FLOW_HOME``. The script runs the ORFS ``synth`` step with ``syn/config.mk``, which leaves the netlist in ``results/asap7/zam_top/base/1_2_yosys.v``, then times that netlist with ``syn/sta.tcl``, the WC Liberty files and ``syn/constraints.sdc``, and writes and prints ``synth_report.txt``. It fails when a step fails, when ``check_setup`` finds an unclocked register, an unconstrained endpoint or a loop, or when a report section is missing. Negative slack is reported, not failed. Extra ``VARIABLE=VALUE`` arguments go to the flow, so a unit is run from the same config and SDC with, for example, ``syn/synth.sh build/synth/fp DESIGN_NAME=zam_fp_alu``. ``make synth-hier`` does the same with ``SYNTH_HIERARCHICAL=1``.
 
@@ -190,23 +190,23 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 63.2 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fp_alu`` 196.1 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 330.3 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_stage`` with four 64-bit buffers lost 60.5 ps and ``zam_fill_table`` 308.9 ps. ``zam_lb_directory`` went from 331.6 ps to -9.7 ps (Units without a pass).
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 11.9 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 302.0 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_stage`` with four 64-bit buffers lost 60.5 ps and ``zam_fill_table`` 308.9 ps. ``zam_lb_directory`` went from 331.6 ps to -9.7 ps, both on its RTL without the registered held reports (Units without a pass).
 
 Port paths
 ----------
 
 abc is given the clock period but not the port delays, so it maps a path from an input to an output for area when the unit has longer paths between registers, and a unit run then shows a port path that layout has to repair. The units below were restructured so that their late inputs meet the logic as late as possible. None of these changes moves a port, a register stage or a cycle:
 
-- ``zam_tracker``. ``victim.advance`` and ``chain.ready`` followed the A2 advance signal, which also enables some 700 data flops of A2 and A3, to the end of its buffer tree (324.3 ps, and -3.2 ps in layout). They now come from their own copies of the A2 valid and hit flops, and the combiner append, read and close ports and ``perf_ops_o`` from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets (360.3 ps, against 283.9 ps for a plain decode).
-- ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module (178.1 to 363.1 ps). The flat and hierarchical netlists keep the two modules.
-- ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs no longer pass a set select before ``recall_block_next_o`` and the drain pick (235.4 to 294.5 ps in the same flow).
+- ``zam_tracker``. ``victim.advance`` and ``chain.ready`` come from their own copies of the A2 valid and hit flops, so they do not wait for the end of the buffer tree of the A2 advance signal, which also enables some 700 data flops of A2 and A3. The combiner append, read and close ports and ``perf_ops_o`` come from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets.
+- ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module. The flat and hierarchical netlists keep the two modules.
+- ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs pass no set select before ``recall_block_next_o`` and the drain pick.
 - ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The lookup decodes the set one-hot beside the tag compares, ANDs it into every slot match and ORs the matches per way, and each half of the ways picks its first hit, the upper half only when the lower one misses. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, because abc had matched the lookup to the slower update paths from ``alloc_slot_i`` (179.0 to 331.6 ps).
-- ``zam_fill_table``. Each of the three line compares (commit, refill and lookup) and its reduction is a kept submodule, ``zam_fill_match`` with ``(* keep_hierarchy *)``, which also decodes the acknowledged entry. The acknowledged entry's block flag, slot and line address are read through one-hot selects instead of muxes on the tag. abc had mapped the flags together with the index encoders and the write enables, in long chains from the ports. Trees of kept wires inside the module did not help, because abc does not cut at kept wires (275.9 to 397.5 ps).
+- ``zam_fill_table``. Each of the three line compares (commit, refill and lookup) and its reduction is a kept submodule, ``zam_fill_match`` with ``(* keep_hierarchy *)``, which also decodes the acknowledged entry. The acknowledged entry's block flag, slot and line address are read through one-hot selects instead of muxes on the tag. Without the kept submodules abc maps the flags together with the index encoders and the write enables, in long chains from the ports. Kept wires inside the module are no substitute, because abc does not cut at kept wires.
 - ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
 
-Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, 4,872 for the pending-write-back table with its submodules flattened, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and their scripts are not in the tree. Each change passed the unit test of its unit, the top-level tests and the mutant rows of its unit before it was merged.
+Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, 4,872 for the pending-write-back table with its submodules flattened, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and no make target runs them.
 
-The victim choice was restructured for the placed run of the block, whose worst paths between registers ran from the victim snapshot through the directory allocation into the directory's poison bits and tags (Whole block, placed). ``zam_fill_victim`` now walks each preference class on its own and lets the class flags pick the way, and every node of the walk decides its turn from the candidates below it. The picked way is invalid exactly when the class of invalid ways has a candidate, so the grant and ``victim_valid_o`` come from the class flags and not through the walk. The figures below are of unit runs before and after, with the levels from ``synth_report.txt`` and, for ``grant_o``, from a timing query on the same netlist.
+The victim choice was restructured for the placed run of the block, whose largest group of failing endpoints (5,003) ran from the victim snapshot through the directory allocation into the directory's poison bits and tags (Whole block, placed). ``zam_fill_victim`` now walks each preference class on its own and lets the class flags pick the way, and every node of the walk decides its turn from the candidates below it. The picked way is invalid exactly when the class of invalid ways has a candidate, so the grant and ``victim_valid_o`` come from the class flags and not through the walk. The figures below are of unit runs before and after, with the levels from ``synth_report.txt`` and, for ``grant_o``, from a timing query on the same netlist.
 
 ==========================================  ==================  ==================
 Path from the snapshot flops                Before              After
@@ -223,16 +223,16 @@ The combiner's sign extension moved into the package (``zam_sign_extend``), whic
 
 ``zam_fill_wb_stage`` gained a register instead. The recall force had run through the slot match and the age pick of the victim readouts into ``read_line_addr_o`` within the cycle. The match is now registered, so a forced victim is read first from the cycle after the force, while ``forced_wait_o`` still follows the force in its own cycle (152.7 to 465.9 ps). The recall tests keep their worst write-back latency of 21 cycles.
 
-The directory also gained a register. It registers the held-line reports before it decodes their slots, so the beat poison bits of a fill are written one cycle after its last beat (Architecture, section Residency). The slot comes from the lane tag through the MSHR file, and in the placed run this path ended at the poison bits with -1,636.9 ps (37 cells, 256 endpoints). In the unit run the held inputs now end at 20 flops, and the path from those flops into the poison bits has 11 levels and 1,663.6 ps. Against the previous directory behind one register on the held inputs, the proof as above gives 5,780 cells. The lookup, which did not change, went from 331.6 to 307.5 ps in the same run, because abc mapped the unit differently. The line buffer unit test, whose model writes the poison a cycle after the held report, and the top-level tests cover the delay.
+The directory also gained a register. It registers the held-line reports before it decodes their slots, so the beat poison bits of a fill are written one cycle after its last beat (Architecture, section Residency). The slot comes from the lane tag through the MSHR file. The placed run of the block (Whole block, placed) is of the RTL without this register, and its inputs into the directory fail on 256 endpoints with a worst slack of -724.0 ps. In the unit run the held inputs now end at 20 flops, and the path from those flops into the poison bits has 11 levels and 1,663.6 ps. Against the previous directory behind one register on the held inputs, the proof as above gives 5,780 cells. The lookup, which did not change, went from 331.6 to 307.5 ps in the same run, because abc mapped the unit differently. The line buffer unit test, whose model writes the poison a cycle after the held report, and the top-level tests cover the delay.
 
 Forwarding loop and prefix adds
 -------------------------------
 
-The forwarding loop runs from the execute result register of the RMW pipeline (``new_q[ZAM_STAGE_EXEC+1]`` in ``zam_lb_rmw``) back to itself. ``zam_int_alu`` takes the two result words and the value chosen from the other forwarding sources as three separate inputs, computes the add, the compare and the logic result for each of them, and picks the result in one AND-OR level whose selects come from registers. The loop is therefore one 64-bit add, that select and the load enable of the register. The flat run gives every path between registers at least 376.6 ps, so the loop has at least that. On the line buffer RTL before the register gained its reset and load enable, a unit run gave 720.9 ps on the loop, with 28 of its 29 cells in the add.
+The forwarding loop runs from the execute result register of the RMW pipeline (``new_q[ZAM_STAGE_EXEC+1]`` in ``zam_lb_rmw``) back to itself. ``zam_int_alu`` takes the two result words and the value chosen from the other forwarding sources as three separate inputs, computes the add, the compare and the logic result for each of them, and picks the result in one AND-OR level whose selects come from registers. The loop is therefore one 64-bit add, that select and the load enable of the register. The flat run gives every path between registers at least 376.6 ps, so the loop has at least that.
 
 The register is cleared at reset and loaded only by a pass in the execute stage. On a gate netlist an unreset value there reaches ``new_o`` as an X through terms that are constant in silicon, is written into a bank with its check bits and returns as an X on ``irq_o``.
 
-The combiner's prefix adds are pipelined. The fold add in ``u_merge`` starts at the registered forward flag and ends at ``write_value_q`` and ``accumulator_q``, and the split adds each member's prefix to the registered old value before ``rsp_value_o``. On the combiner RTL before the compare match, these paths had 1,097.6 ps or more in a unit run.
+The combiner's prefix adds are pipelined. The fold add in ``u_merge`` starts at the registered forward flag and ends at ``write_value_q`` and ``accumulator_q``, and the split adds each member's prefix to the registered old value before ``rsp_value_o``.
 
 Layout
 ======
@@ -289,7 +289,7 @@ Clock tree and hold
 
 Macros and flops are clocked from one tree (``-no_insertion_delay``). The flow otherwise builds a separate tree for the macro clock pins and balances it to the flops with delay buffers, which in ``zam_response`` put the macro clock pins 68.5 ps behind the flops that drive them at WC. The macros have a 50 ps hold on ``wdata_in``, ``waddr_in`` and ``wen_in`` at both corners, against about 22 ps for a flop, so that skew set the worst hold slack (-203.1 ps before repair, against -158.8 ps with one tree). ``-delay_buffer_derate 0`` does not remove the delay buffers in the installed OpenROAD.
 
-Hold is repaired to 20 ps above zero after the clock tree and after global routing, because the detailed route adds wire and coupling that the estimate after global routing lacks. Without that margin, otherwise complete runs of ``zam_barrier`` and ``zam_response`` ended 1.3 ps and 9.0 ps short of hold at BC.
+Hold is repaired to 20 ps above zero after the clock tree and after global routing, because the detailed route adds wire and coupling that the estimate after global routing lacks.
 
 Layout results
 --------------
