@@ -60,17 +60,17 @@ Every RAM sits behind the 1R1W wrapper ``zam_rf_1r1w``, which tiles the ASAP7 ``
 Clock and reset
 ---------------
 
-``rst_ni`` is synchronous to ``clk_i``, so a plain flop registers it and no synchronizer is needed. The units run on registered copies of it, one for each layout unit of ``syn/pnr_units.txt``, and the port gating has one more, 22 flops in all. A single copy for the whole block reached about 49,660 flops, and in the placed run (Synthesis, section Whole block, placed) its net was buffered into chains across the die that failed setup. With a copy per unit the placer can put each flop next to its loads.
+``rst_ni`` is synchronous to ``clk_i``, so a plain flop registers it and no synchronizer is needed. The units run on 22 registered copies of it. ``zam_top`` holds nine, one for each of its eight units outside the two containers and one for the port gating. The line buffer takes five and the fill engine eight, one for their own logic and one for each sub-unit with a reset. Each copy drives the flops of one unit only, so the placer can put it next to its loads and no reset net has to cross the die.
 
 - Each top-level unit takes one copy.
 - The line buffer and the fill engine are not layout units. They take a vector of copies on ``rst_ni``, one for each sub-unit with a reset and one for their own logic, indexed by the ``ZAM_LB_RESET_*`` and ``ZAM_FILL_RESET_*`` names in ``zam_pkg``. The bank array has no reset and takes none, and the integer and FP ALUs sit inside the RMW pipeline and share its copy.
 - The port gating (``ports_open``, ``inputs_open`` and the APB replay flop) takes a copy of its own.
 
-The ready and valid outputs, ``irq_o`` and the APB select are gated with ``rst_ni`` and the port copy (``ports_open``), which keeps every port closed from the cycle in which ``rst_ni`` falls. The ready and valid inputs that go into the units are gated with the port copy alone (``inputs_open``). In the placed run the net of ``rst_ni`` reached every port across the die and started the worst input paths. In the first cycle of a reset the units can therefore take a transfer that the outside never sees, because the matching output is already low. The units enter reset in the next cycle and discard it with all other state, as they discard work already in flight.
+The ready and valid outputs, ``irq_o`` and the APB select are gated with ``rst_ni`` and the port copy (``ports_open``), which keeps every port closed from the cycle in which ``rst_ni`` falls. The ready and valid inputs that go into the units are gated with the port copy alone (``inputs_open``), because the net of ``rst_ni`` reaches every port across the die and would start the input paths. In the first cycle of a reset the units can therefore take a transfer that the outside never sees, because the matching output is already low. The units enter reset in the next cycle and discard it with all other state, as they discard work already in flight.
 
 Every copy loads ``rst_ni`` directly, so all of them rise in the same cycle, one cycle after ``rst_ni``. The bound checkers of the two containers see the AND of their copies.
 
-Yosys merges identical flops (``opt_merge``), which would fold the copies back into one. ``zam_reset_reg`` therefore puts ``(* keep *)`` on the ``always_ff`` of each copy. The attribute has no effect on the variable. We read the block with the slang frontend and ran ``hierarchy``, ``proc``, ``flatten`` and ``opt -full``, which left all 22 reset flops. On a small test design the same script merges the copies into one when the attribute is removed.
+Yosys merges identical flops (``opt_merge``), which would fold the copies back into one. ``zam_reset_reg`` therefore puts ``(* keep *)`` on the ``always_ff`` of each copy. The attribute has no effect on the variable. Read with the slang frontend, the block keeps all 22 reset flops through ``hierarchy``, ``proc``, ``flatten`` and ``opt -full``.
 
 Main path
 =========
@@ -211,7 +211,7 @@ Wakes are marked in the line buffer (``zam_lb_wake``) and sent by the watch tabl
 
 Store wakes take the port first. A leave wake held for 8 cycles (``ZAM_STARVE_LIMIT``) makes the line buffer ask for an issue bubble, and it goes out in the write-stage hole of that bubble. A leave wake that is the only one waiting therefore reaches the watch table within 18 cycles, counted from the first cycle in which it is marked and no pass of its slot is in flight: one cycle for the slot choice, 8 at the limit, one for the bubble request, 7 for the bubble to reach the write stage and one for a tracker that takes the bubble a cycle late. The line buffer unit test holds a leave wake behind 40 store wakes in a row and measured 16 and 17 cycles on its two seeds. The line buffer checker asserts the part from the limit to the wake.
 
-The watch table marks every armed entry of the slot with the reason. It drains the marked entries whose WAIT response has been accepted through a three-row queue to the event channel, where releases take precedence. Entries marked RECALL or EVICT drain first, round-robin among themselves, and store wakes drain round-robin over the 128 entries when no leave wake waits. A watcher that lost its line therefore waits at most for the store wakes already in the queue and its read stage. Before this priority, in the top-level test ``wake_behind_store_wakes`` about 100 store wakes were still queued when a RECALL wake was marked, and with the event channel ready half the time it left 203 cycles after the write-back. With it the test measured 7 cycles at most and 2 store wakes ahead, and it fails when more than 22 store wakes leave between the line leaving and its first leave wake (one a cycle for the 18 cycles before the mark, the queue and the read stage). The specification sets no bound on wake latency.
+The watch table marks every armed entry of the slot with the reason. It drains the marked entries whose WAIT response has been accepted through a three-row queue to the event channel, where releases take precedence. Entries marked RECALL or EVICT drain first, round-robin among themselves, and store wakes drain round-robin over the 128 entries when no leave wake waits. A watcher that lost its line therefore waits at most for the store wakes already in the queue and its read stage. The top-level test ``wake_behind_store_wakes`` stores to eight lines with 14 watchers each and recalls or evicts a ninth watched line while their wakes drain, with the event channel ready 50 to 100 % of the time. The leave wake left at most 7 cycles after the write-back, with at most 2 store wakes ahead, and the test fails when more than 22 store wakes leave between the line leaving and its first leave wake (one a cycle for the 18 cycles before the mark, the queue and the read stage). The specification sets no bound on wake latency.
 
 An entry stays in use until its wake is accepted at the event port, not when the wake leaves the table. The event arbiter holds up to two events in its output skid, and it raises a wake pulse (``perf_o.wakes``, which the counters also use) in the cycle after each wake handshake at the port. The watch table keeps the index of every wake it has handed to the arbiter in a three-row sent queue, and each pulse frees the oldest index in it. This relies on three properties of the arbiter:
 
