@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each fault below was shown with a concrete case against the architecture before it was built, or, for rows 16 to 19, against the pipeline stages added for the clock target. Row 20 was found by a directed top-level test written from the specification, and a review of its fix found no further fault. Rows 21 and 22 were found by a review of the victim stage after the choice was moved behind both snapshots, and the RTL already behaved as the fixed text says. Row 23 was found by a review of the move of the poisoned-fill reports into the fill engine, in queue logic that the move carried over unchanged. Rows 24 and 25 were found by a review of the third append cycle and of the merge rule that came with it, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test and a review of a registered blocked flag in the pending-write-back table, which was then taken out. Row 30 was found by a review of the port gating that keeps ``rst_ni`` off the input paths, and row 31 by a random soak of the whole block. Row 32 is the case that the one-cycle delay of held poison in the directory must cover, written before that change was reviewed, and the review found no further fault. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``) and the unit syntheses (``syn/synth.sh``).
+Each fault below was shown with a concrete case against the architecture, or, for rows 16 to 19, against the pipeline stages of the clock target. Row 20 was found by a directed top-level test written from the specification. Rows 21 and 22 were found by a review of the victim stage with the choice behind both snapshots, and the RTL behaves as the fixed text says. Row 23 was found by a review of the poisoned-fill report queue in the fill engine. Rows 24 and 25 were found by a review of the third append cycle and its merge rule, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test on a registered form of the blocked flags of the pending-write-back table. Row 30 was found by a review of the port gating that keeps ``rst_ni`` off the input paths, and row 31 by a random soak of the whole block. Row 32 is the case that the one-cycle delay of held poison in the directory must cover. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``), the whole-block run (``make synth-hier``) and the unit syntheses (``syn/synth.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -96,8 +96,8 @@ Each fault below was shown with a concrete case against the architecture before 
    * - 17
      - Op X sits in the second append stage with a miss in set 3, and way 2 holds an idle line L. A recall of L is accepted in the same cycle. Masking way 2 in that cycle puts the recall port and a 42-bit compare with eight snapshot tags in front of the grant, and the grant then decides the link, the queue pop, the next snapshot set, the directory write, the table insert and the MSHR queue. The live fallback read of the ways still times a directory-to-allocation path in one cycle.
      - missed target
-     - The fill engine registers the ways of both candidate sets, the set of the op in A2 and the set of the op in A1, and the registered ``advance`` picks one in the next cycle. The recall match is made against the tags as they are registered. The grant comes from these registers, into which the last grant is folded, with no live read of the ways. A slot whose last pass retires and a fill that completes in the snapshot cycle are applied to the registered copy, so a freed way is offered in the same cycle as before. A recall accepted in the cycle of the victim choice that takes its line counts as after the eviction: it finds the line in the pending-write-back table, is answered "written back" after the acknowledge, and the watchers get EVICT.
-     - Fill engine unit test (grants from either snapshot, requests without a snapshot held, recalls in the snapshot cycle and behind a victim in their acceptance cycle, reset with an op held in A2). Tracker unit test and checker (every victim request has a snapshot of its set, a slot marked free is idle in the next cycle). Top-level test ``miss_stream`` (0.774 ops per cycle, MSHR reuse 41.0 cycles, as before the change). Recall engine checker (such a recall is answered "written back" after the acknowledge). Top-level test ``recall_meets_victim_choice``. Unit synthesis of ``zam_fill_victim`` and ``zam_tracker``.
+     - The fill engine registers the ways of both candidate sets, the set of the op in A2 and the set of the op in A1, and the registered ``advance`` picks one in the next cycle. The recall match is made against the tags as they are registered. The grant comes from these registers, into which the last grant is folded, with no live read of the ways. A slot whose last pass retires and a fill that completes in the snapshot cycle are applied to the registered copy, so a freed way is offered in the cycle after it is freed. A recall accepted in the cycle of the victim choice that takes its line counts as after the eviction: it finds the line in the pending-write-back table, is answered "written back" after the acknowledge, and the watchers get EVICT.
+     - Fill engine unit test (grants from either snapshot, requests without a snapshot held, recalls in the snapshot cycle and behind a victim in their acceptance cycle, reset with an op held in A2). Tracker unit test and checker (every victim request has a snapshot of its set, a slot marked free is idle in the next cycle). Top-level test ``miss_stream`` (0.774 ops per cycle, MSHR reuse 41.0 cycles). Recall engine checker (such a recall is answered "written back" after the acknowledge). Top-level test ``recall_meets_victim_choice``. Unit synthesis of ``zam_fill_victim`` and ``zam_tracker``.
    * - 18
      - Four recalls each find their slot's fill words still staged, all in one hot bank, and one forced slot at a time serves them. The fourth write-back ends about 48 cycles after its recall was accepted, and the recall unit test reached 52.
      - missed target
@@ -106,8 +106,8 @@ Each fault below was shown with a concrete case against the architecture before 
    * - 19
      - Every way of set S is busy, and way 5 has one pass in flight and an empty chain. Op X misses in S and holds in A2. The pass retires in cycle c0, while the snapshot for c1 is registered with way 5 still busy, so X holds again in c1 and ``PERF_SET_FULL_HOLD`` counts a cycle in which a way was free. A drain that releases its way without refill in c0 gives the same one-cycle lag.
      - lost cycle
-     - The tracker marks a slot whose last pass retires (``free_valid``, ``free_slot``) and the fill engine applies the mark, and a fill that completes, to the snapshot as it is registered, so such a way is offered in c1 as before the snapshot. A drain release is not applied and is still offered one cycle late, which costs one held cycle per recalled way in a full set.
-     - Tracker checker (a slot marked free is idle in the next cycle unless an op links into it). Fill engine unit test (freed slots and completed fills, 0.7805 grants per cycle with the ports free and at 90 %). Top-level test ``miss_stream`` (0.774 ops per cycle, 808 set-full hold cycles, the same as before the snapshot).
+     - The tracker marks a slot whose last pass retires (``free_valid``, ``free_slot``) and the fill engine applies the mark, and a fill that completes, to the snapshot as it is registered, so such a way is offered in c1. A drain release is not applied and is still offered one cycle late, which costs one held cycle per recalled way in a full set.
+     - Tracker checker (a slot marked free is idle in the next cycle unless an op links into it). Fill engine unit test (freed slots and completed fills, 0.7805 grants per cycle with the ports free and at 90 %). Top-level test ``miss_stream`` (0.774 ops per cycle, 808 set-full hold cycles).
    * - 20
      - 128 WAITs are armed on one word and ``evt_ready_i`` is held low. A store wakes all of them. Two wakes move into the event skid and their entries are freed, so the next two WAITs on the new value are armed although no wake has been accepted. The specification frees an entry only when its wake is accepted on the event channel.
      - wrong behaviour
@@ -156,10 +156,10 @@ Each fault below was shown with a concrete case against the architecture before 
    * - 29
      - The pending-write-back table sent its commit and refill blocked flags from flops, and the MSHR file took a new line one cycle after its commit. No ordering fault was found, but each miss reached its ReadUnique one cycle later, and when the queue of waiting lines ran empty under holds the fill engine bench's miss stream with 90 % of the bank ports fell to 0.7795 against its 0.78 floor (row 9).
      - missed target
-     - The register was taken out. The flags are combinational again, and the input-to-output path of the table's own layout stays open (Synthesis, section Units without a pass).
+     - The table sends the flags without a register, and the MSHR file takes a new line in the cycle of its commit or refill.
      - Fill engine unit test, phase "miss stream, 90% ports", seeds 1 to 3.
    * - 30
-     - The ready and valid inputs are gated with the port's reset copy alone, so in the first cycle of a reset the units can take a transfer that the outside never sees. The review worked a request, a response, a fill beat, a write-back beat and acknowledge and a recall taken in that cycle, a one-cycle reset, a reset released and asserted again, and APB, and found no design fault. It found that no test took such a transfer: the testbench drops every valid and ready input when ``rst_ni`` falls, and a probe bound to ``zam_top`` counted none in nine tests.
+     - The ready and valid inputs are gated with the port's reset copy alone, so in the first cycle of a reset the units can take a transfer that the outside never sees. The review worked a request, a response, a fill beat, a write-back beat and acknowledge and a recall taken in that cycle, a one-cycle reset, a reset released and asserted again, and APB, and found no design fault. It found that no test took such a transfer, because the testbench dropped every valid and ready input when ``rst_ni`` fell.
      - missing check
      - A top-level test keeps the bus models' offers and readies high through the first cycle of each reset, with pending fill beats, acknowledges and recalls offered in it, and fails when an input class was never held.
      - Top-level test ``reset_inputs_held`` (ten resets, every input class held at least once, nothing from before a reset answered after it). Top-level tests ``reset_mid_traffic``, ``reset_one_cycle`` and ``reset_discards_state``.
