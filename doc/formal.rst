@@ -89,11 +89,11 @@ The table helpers rest on two records kept by the harness:
 - For each way of the tracked set, the entry that blocked its last allocation or refill, taken from ``commit_index`` and ``refill_index`` of the table.
 - The entry that took the tracked line, taken from the victim and recall tags at the table ports, with a valid bit that an acknowledge of that entry clears.
 
-A way held back by the table is pending and blocked by its recorded entry, which is valid and holds the way's line. An entry blocks a way of the tracked set only as the recorded entry of that way, and holds the tracked line exactly when it is the recorded entry of the line. While the line is in the table, every way that has it is draining, owed a refill or held back by the table, and the line is neither the candidate, nor in the request register, nor open. An earlier form of these helpers had no records and stated the same rules over all 32 entries (at most one entry blocks a way, at most one entry holds the line).
+A way held back by the table is pending and blocked by its recorded entry, which is valid and holds the way's line. An entry blocks a way of the tracked set only as the recorded entry of that way, and holds the tracked line exactly when it is the recorded entry of the line. While the line is in the table, every way that has it is draining, owed a refill or held back by the table, and the line is neither the candidate, nor in the request register, nor open. With the records, no helper needs a rule over every pair of entries that can block one way, whose run time grows fastest with the number of entries.
 
-A first group of helpers states that the choices of the units land on a requester: the round-robin pick of the MSHR file takes an eligible slot, the victim way is free in the snapshot, the table allocates only free entries, the MSHR file names a free MSHR when it finds one, and a blocked allocation or refill names a matching entry. These hold in every state, whatever the registers contain. No later run assumes them. None needs them, and with them assumed ``fill_line_entry`` took 89 seconds instead of 20 on two cores.
+A first group of helpers states that the choices of the units land on a requester: the round-robin pick of the MSHR file takes an eligible slot, the victim way is free in the snapshot, the table allocates only free entries, the MSHR file names a free MSHR when it finds one, and a blocked allocation or refill names a matching entry. These hold in every state, whatever the registers contain. No later run assumes them, because none needs them and assuming them slows the later runs.
 
-Proved together in one induction, the helpers of the first version of this harness, which read the ways live, had not finished after 10 minutes, with yices or with bitwuzla, on the loaded machine. The proof is therefore split into seven steps, run from the same harness and chosen by its ``STEP`` parameter. Each step asserts one group and assumes only groups of earlier steps (all of them except the choice helpers), so no step rests on what it proves. A later group is left out of the earlier steps, not assumed.
+The proof is split into seven steps, so that no induction run has to prove every helper at once. The steps run from the same harness and are chosen by its ``STEP`` parameter. Each step asserts one group and assumes only groups of earlier steps (all of them except the choice helpers), so no step rests on what it proves. A later group is left out of the earlier steps, not assumed.
 
 The table-wait and table-entry steps are split again to keep every run well inside the time limit. Each of their runs asserts one helper, or one slice of its ways or entries (``GROUP``, ``PART`` and ``PARTS``), and assumes every helper of its own step in the cycle before only. A register holds whether they all held. Together the runs of a step show that the whole step is inductive, and no run assumes a helper of its own step in the cycle that it checks.
 
@@ -124,12 +124,12 @@ The table-wait and table-entry steps are split again to keep every run well insi
    * - ``fill_unique``
      - the four properties
 
-The steps run in this order: ``fill_choice``, ``fill_bookkeeping``, ``fill_path``, then the eleven table-wait runs, ``fill_owed``, then ``fill_table`` and ``fill_line_entry``, and last ``fill_unique``. With the choice helpers assumed, ``fill_unique`` took 359 seconds instead of 24.
+The steps run in this order: ``fill_choice``, ``fill_bookkeeping``, ``fill_path``, then the eleven table-wait runs, ``fill_owed``, then ``fill_table`` and ``fill_line_entry``, and last ``fill_unique``.
 
 Results
 =======
 
-``make formal`` runs ``dv/formal/run.sh build/formal``. The script runs as many proofs at once as there are cores (``ZAM_FORMAL_JOBS`` overrides this), starting with the longest, stops each after 420 seconds and writes ``build/formal/report.txt``. It fails when a tool is missing, when sby reports anything other than PASS, or when a pass is not a complete k-induction or PDR proof. A time-out or an undecided induction step is a failure. We ran the script once on a copy whose barrier proof is undecided and once without ``yices-smt2`` on the path, and it failed both times.
+``make formal`` runs ``dv/formal/run.sh build/formal``. The script runs as many proofs at once as there are cores (``ZAM_FORMAL_JOBS`` overrides this), starting with the longest, stops each after 420 seconds and writes ``build/formal/report.txt``. It fails when a tool is missing, when sby reports anything other than PASS, or when a pass is not a complete k-induction or PDR proof. A time-out or an undecided induction step is a failure.
 
 .. list-table::
    :header-rows: 1
@@ -251,90 +251,11 @@ Results
      - k-induction, k = 1, unbounded
      - 11
 
-The times are from one run of ``make formal`` on two cores with little other load, which took 203 seconds of wall time and 363 seconds of CPU time for all 22 proofs. The helpers of the barrier, recall and watch proofs make their properties 1-inductive, and yices and bitwuzla both prove them at k = 1. Bitwuzla proves the watch proof in half the time that yices takes. We first tried ``abc pdr`` without the helpers. The barrier proof had not converged after six minutes, so the proofs were moved to k-induction.
+The times are from one run of ``make formal`` on two cores with little other load, which took 203 seconds of wall time and 363 seconds of CPU time for all 22 proofs. The helpers of the barrier, recall and watch proofs make their properties 1-inductive, and yices and bitwuzla both prove them at k = 1. Bitwuzla proves the watch proof in half the time that yices takes.
 
 Every fill run passes, so ``dv/formal/known_failures.txt`` lists none of them and the fill property rests on proved helpers only.
 
-The table-wait and table-entry steps took several tries, listed below. To find out why their induction step did not finish, we also ran the harness on a reduced copy of ``zam_pkg`` (4 sets, 4 MSHRs, 8 table entries and a 6-bit line address). No result in the table above comes from the reduced copy.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 38 32
-
-   * - Configuration
-     - Run
-     - Result
-   * - full size, earlier helpers
-     - table-wait step, bitwuzla
-     - undecided after 7 minutes
-   * - full size, earlier helpers
-     - table-wait step, yices
-     - undecided after 5 minutes
-   * - reduced, earlier helpers
-     - table-wait and table-entry steps, bitwuzla
-     - pass in 24 s and 53 s, so the helpers are inductive and only solver time is missing
-   * - reduced, earlier helpers
-     - table-wait step with yices, boolector or z3
-     - undecided after 600 s, 200 s and 200 s
-   * - reduced, earlier helpers
-     - table-wait step, ``abc pdr``
-     - not converged after 5 minutes
-   * - reduced, one size set to full at a time
-     - table-wait step
-     - 264 s with 32 entries, 122 s with a 42-bit line address, 53 s with 16 sets and 30 s with 32 MSHRs, against 26 s
-   * - reduced, 32 entries, blocker record
-     - table-wait step
-     - 54 s
-   * - full size, blocker record
-     - table-wait step as two runs, ways and entries
-     - ways undecided after 7 minutes, entries pass in 305 s
-   * - full size, final helpers
-     - pending and blocker rule for all eight ways in one run
-     - pass in 334 s
-   * - full size, final helpers
-     - the same rule for four ways per run
-     - ways 4 to 7 pass in 344 s, ways 0 to 3 reach the 420 s limit
-   * - full size, final helpers
-     - the same rule for way 0 alone
-     - pass in 44 s
-
-The choice helpers made no measurable difference on the reduced copy (24 s without them, 26 s with them). The blocker record was the change that counted. Without it the table-wait step needs a rule over every pair of entries that can block one way, and its run time grows fastest with the number of entries.
-
-A cover run of the earlier fill harness (depth 6, with every helper and property assumed) reaches a victim grant of the tracked line at step 2 and its ReadUnique at step 5, so the look-ahead constraints leave the grant reachable.
-
-The tracker proof does not finish with full traffic. With pushes to any slot and any of the 64 entries, the induction step was still running after 23 minutes with yices and after 7 minutes with bitwuzla, and ``abc pdr`` had proved none of the outputs after 13 minutes. We then reduced the traffic and stopped the undecided runs by hand. The machine had a load average above 20 throughout. Every run below used the queue helpers except the first, which kept the rank record of the earlier harness.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Slots that receive pushes
-     - Entries
-     - Result
-   * - two, chosen by the solver
-     - 64
-     - induction undecided after 10 minutes
-   * - one, fixed
-     - 64
-     - induction undecided after 10 minutes
-   * - two, fixed
-     - 8
-     - induction undecided after 5 minutes
-   * - two, chosen by the solver
-     - 4
-     - induction undecided after 5 minutes
-   * - two, fixed
-     - 4
-     - PASS in 22 seconds
-   * - two, fixed
-     - 5
-     - PASS in 49 seconds
-   * - two, fixed
-     - 6
-     - PASS in 162 seconds
-   * - three, fixed (two of them in one arbiter group)
-     - 5
-     - PASS in 276 seconds
+The tracker proof does not finish with full traffic. With pushes to any slot and any of the 64 entries, its induction step was undecided after 23 minutes with yices and after 7 minutes with bitwuzla, and ``abc pdr`` had proved none of the outputs after 13 minutes.
 
 We keep two slots and five entries, which leaves the proof well inside the time limit when it shares the machine with the other proofs. A cover run of the same harness (depth 14) reaches a slot with five queued groups that issues, both slots holding two or more groups while one issues, and a push into a slot in the cycle that it issues with one and with three groups queued.
 
@@ -440,9 +361,9 @@ Each helper of the fill engine harness has a concurrent twin in ``zam_fill_engin
 
 The harness keeps its own directory of the tracked set. The twins read the directory that the engine sees instead, which is the line buffer directory at the top level and the bench model in the unit test. The drain and release events do not reach the engine, and the unit bench does not drive them, so the twins take a drain from a slot that was valid in the previous cycle and is draining now, and a release with refill from a slot that was draining and now needs a fill. A slot released with refill owes a refill request until the engine takes one for it. In the owed and open twins, a line is owed while a way of its set keeps it in the per-slot record of ``a_read_once_per_miss``, and a ReadUnique is open while its MSHR keeps it in the record of ``a_read_not_filling``.
 
-The helpers are written as functions of the values sampled at the clock edge, so they run once per cycle. As combinational logic they ran on every change of the directory and made the fill engine unit test 3.7 times slower. The functions still double it. Seed 1 of the unit test took 71.5 s of CPU against 35.8 s without the twins, run one after the other on the loaded machine, and Verilator wrote 76.8 MB of C++ against 65.7 MB.
+The helpers are written as functions of the values sampled at the clock edge, so they run once per cycle and not on every change of the directory.
 
-The fill engine unit test passes with every twin on, on its three seeds (12,642,840 checks, none failed), and so do the 79 top-level tests of ``dv/run_tests.sh``, which bind the same checker. We planted four faults in copies of the RTL in a build folder, never in ``rtl``, and ran the fill engine unit test on each copy. Every seed stopped on the expected twin before any other check failed.
+The fill engine unit test passes with every twin on, on its three seeds (12,642,840 checks, none failed), and so do the top-level tests of ``dv/run_tests.sh``, which bind the same checker. We planted four faults in copies of the RTL in a build folder, never in ``rtl``, and ran the fill engine unit test on each copy. Every seed stopped on the expected twin before any other check failed.
 
 .. list-table::
    :header-rows: 1
@@ -470,8 +391,9 @@ Open items
 ==========
 
 - At most one release, answer or wake is proved, together with the invariants that keep the owed item alive. That the item is eventually delivered is a liveness property and is not proved. The latency tests of the barrier engine and the recall engine cover it in simulation.
-- The tracker proof covers two fixed slots and five entries. Six entries and three slots also passed, in 162 s and 276 s, but free traffic over all slots was undecided after five minutes, so the full size rests on the concurrent checker in simulation.
+- The tracker proof covers two fixed slots and five entries. With free traffic over all slots and entries its induction step was undecided after 23 minutes with yices and 7 minutes with bitwuzla (Results), so the full size rests on the concurrent checker in simulation.
 - The tracker proof starts at the push into a chain and ends at the issue. The append stage (A1 to A3, where each accepted op becomes one link), the member lists of merged groups and the pass stage up to the retire are outside it. The tracker checker covers them in simulation (``a_append_on_link``, ``a_append_free_entry``, ``a_pass_members_live``).
 - Issue order is stated per slot. It gives the order per line only while every op of the line links into the slot that holds the line. That rests on the directory lookup of the append stage and is checked in simulation only (``a_link_hit_slot``, ``a_one_line_one_slot``).
+- The fill harness has no cover run, so ``make formal`` does not show that its look-ahead constraints leave a victim grant of the tracked line reachable.
 - The planted table fault is caught by a counterexample to the induction step only. A trace from reset needs the line filled, drained and written back first, about 15 cycles, and a bounded run that deep was not tried. The twin ``a_h_table`` catches it in the fill engine unit test.
 - The fill engine proof models the directory of the tracked set in its harness and drives the fill staging, recall and tracker look-ahead events from free inputs under their rules. That those units keep the rules is checked in simulation only, where ``a_grant_not_busy`` and ``a_victim_address`` also check every grant against the ways as they are in the grant cycle.
