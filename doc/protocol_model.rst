@@ -3,8 +3,8 @@ Line ownership model check
 
 The unit owns every line in its buffer exclusively, takes lines from the LLC
 with ReadUnique, gives them back by write-back, and answers the home node's
-recalls. We model-checked this protocol before the RTL with two Murphi models,
-checked by rumur:
+recalls. We model-check this protocol with two Murphi models, checked by
+rumur:
 
 - ``dv/protocol/zam_line_protocol.m``, the message model: the unit, the home
   node with the LLC, and two caching agents, exchanging messages.
@@ -203,12 +203,11 @@ script's limit of 300 s but leaves little margin on a loaded machine.
 The whole script, with the eleven switch runs, took 3 min 35 s, and every
 switch run failed with its recorded error.
 
-The two rules for the op in A3 have no switch. We removed each of them once
-by hand from a copy of the pipeline model. Without the op in the refill
-decision, the recall readout frees the slot that the op in A3 links to in
-that cycle. Without the op in the busy ways, a miss in A2 takes the slot of
-the op in A3 as its victim. Both runs stop on the chain invariant
-(``a linked op has a slot``) after 54,096 and 30,858 states.
+The two rules for the op in A3 have no switch, so ``make model`` does not show
+that the model fails without them. The op counts in the refill decision, or
+the recall readout would free the slot that the op links to in that cycle. It
+counts in the busy ways, or a miss in A2 would take its slot as the victim.
+Either case breaks the chain invariant (``a linked op has a slot``).
 
 What the models leave out
 -------------------------
