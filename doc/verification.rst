@@ -131,7 +131,7 @@ The table of record is ``dv/mutants/mutants.tsv``. Each row is a one-line fault:
 
 ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed random source and picks each fault from the operators of ``dv/mutants/operators.py``. Units without rows share a draw of 30 rows by their logic lines, alternating control and datapath. A unit left with fewer than two rows then gets the rest, each of the kind it has fewer of, on a line that has no row yet. Later draws only add rows.
 
-- The integer ALU had one control row (M05) and got one datapath row (M37). Both lines were later rewritten, and a draw of two gave it M38 (control) and M39 (datapath).
+- The integer ALU has M38 (control) and M39 (datapath), from a draw of two (``dv/mutants/draw.sh 2``).
 - The tracker unit covers the combiner files as well. Four of its rows (M12, M14, M15 and M16) are on the combiner.
 - M40 and M41 were placed by hand, not drawn, on the tracker's own copies of the line-valid state and the recall block. M40 keeps the valid copy set through a drain, and M41 holds the registered block at zero.
 
@@ -144,12 +144,12 @@ Results
 
 In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 34 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
 
-Rows leave the table only when their line is gone. M05, M07, M09, M13, M23 and M37 left it when the pipelining and error-reporting changes rewrote their lines, with the reasons in ``dv/mutants/removed.tsv``. That left the integer ALU without rows, and a draw of two (``dv/mutants/draw.sh 2``) gave it M38 (control) and M39 (datapath). The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters`` and M41 ``recall_mid_combine``.
+Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`` lists M05, M07, M09, M13, M23 and M37 with their reasons. The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters`` and M41 ``recall_mid_combine``.
 
 CI run time
 ===========
 
-``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away, on a machine whose other six cores ran two syntheses of the whole block. That run was of an earlier tree with the same tests, 32 mutant rows and no reset copies. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 6 minutes 1 second of wall time, with nothing else running.
+``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away. That run was of an earlier tree with 79 top-level tests, 32 mutant rows and no reset copies, and it has not been repeated on the shipped tree, which has 82 top-level tests and 34 rows. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 6 minutes 1 second of wall time, with nothing else running.
 
 .. code-block:: none
 
@@ -191,14 +191,14 @@ Test script                     Wall (s)  CPU (s)
 
 What keeps the run short:
 
-- Verilator copies a task into every place that calls it. The fill engine, barrier, watch table, recall and response benches hand each cycle to one process that runs it, so the cycle body is compiled once. The fill engine bench went from 80 MB to 14 MB of C++, and the barrier bench from 15.4 MB to 3.0 MB. Stimulus, checks and every seed's output are unchanged.
+- Verilator copies a task into every place that calls it. The fill engine, barrier, watch table, recall and response benches hand each cycle to one process that runs it, so the cycle body is compiled once. The fill engine bench compiles to 14 MB of C++ and the barrier bench to 3.0 MB.
 - The check functions of ``zam_fill_engine_chk`` are not inlined (``/*verilator no_inline_task*/``), which keeps the checker small in the fill engine bench and in the top-level bench, where it is also bound.
 - The top-level bench and the fill engine bench compile the code that runs every cycle at ``-Og`` and ``-O1``. Mutant runs build the fill engine bench at ``-O0``, because their test stops at the first failure line, which the script prints as it comes. The unit benches compile at ``-Og`` or ``-O0`` as one C++ file each.
 - The Verilator run-time library, the reference model and its DPI layer are compiled once into an object store (``dv/objcache.sh``) and copied into every build. The configurations of ``dv/unit/lib/run.sh`` that do not contain a mutated file take the binaries of the test run.
 - Test scripts start longest first. A mutant run takes the result of an unchanged script from ``make test`` while the tree digest matches, and the top-level rows run the one test that catches them.
 - The proofs run one per core, longest first. The barrier, recall and watch proofs are 1-inductive with their helpers, and no fill run assumes the choice helpers, which no later step needs.
 
-Nothing was dropped from CI for this. Every test, seed, cover point, proof and mutant row of the earlier runs still runs, with the same checks. Longer runs of the fill engine bench are in ``make soak-fill`` (twelve seeds, random phases five times as long, 179 seconds on two cores, 83,224,003 checks passed), and longer random runs of the whole block in ``make soak``.
+Longer runs of the fill engine bench are in ``make soak-fill`` (twelve seeds, random phases five times as long, 179 seconds on two cores, 83,224,003 checks passed), and longer random runs of the whole block in ``make soak``.
 
 Random soak
 ===========
@@ -217,7 +217,7 @@ The other random tests of the list ran once on four fresh seeds each (301 to 304
 Results
 -------
 
-Every run passed. No scoreboard or testbench error and no assertion was reported, so no test was added to the list. These runs used the RTL before the plain add of the integer ALU and before watch entries were held until their wake is accepted (Design review, row 20), and they were not repeated after those changes.
+Every run passed. No scoreboard or testbench error and no assertion was reported, so no test was added to the list. These runs are of an RTL without the plain add of the integer ALU and without watch entries held until their wake is accepted (Design review, row 20). They have not been run on the shipped RTL.
 
 .. list-table::
    :header-rows: 1
@@ -267,8 +267,8 @@ Every run passed. No scoreboard or testbench error and no assertion was reported
 Second soak
 -----------
 
-A second soak ran ``make soak SEEDS="101 ... 124" ROUNDS=300`` on the RTL before the response fix of Design review row 31, one seed at a time at the lowest priority beside layouts, 1,829 seconds in all with the build. 23 seeds passed with 515,000 to 572,000 operations, 73 to 104 resets and 11,000 to 13,500 recalls each. Seed 111 failed at cycle 449,745: two SMAX operations merged behind a pass with a double-bit error both answered ECC, where serial order gives the second POISON. The top-level test ``ecc_double_merge_run`` was written from that case and failed on all 20 later members of its merged runs. After the fix, seed 111 passes (537,124 operations, 99 resets, 12,073 recalls) and so does the new test.
+A second soak ran ``make soak SEEDS="101 ... 124" ROUNDS=300`` on the RTL before the response fix of Design review row 31, one seed at a time, 1,829 seconds in all with the build. 23 seeds passed with 515,000 to 572,000 operations, 73 to 104 resets and 11,000 to 13,500 recalls each. Seed 111 failed at cycle 449,745: two SMAX operations merged behind a pass with a double-bit error both answered ECC, where serial order gives the second POISON. The top-level test ``ecc_double_merge_run`` was written from that case and failed on all 20 later members of its merged runs. After the fix, seed 111 passes (537,124 operations, 99 resets, 12,073 recalls) and so does the new test.
 
 The same pass ran ``race_storm`` on seeds 501 to 610 and the 19 recall tests on seeds 501 to 560, 1,250 runs that all passed. The closest floor was the count of recalls with a ReadUnique outstanding in ``race_storm``, 22 against a floor of 20.
 
-``make soak-fill FILL_SEEDS="31 ... 42" FILL_LENGTH=10`` passed on ten seeds. Seed 42 failed a check right after a reset because the bench's stand-in for the tracker named the wrong set for the snapshot (its 3 % wrong-set knob), which the bench's own rule then expects to get no grant. The bench now names the right set in the cycles it checks after each reset. Seed 31 keeps failing the bench's 0.78 floor of the miss stream with 90 % of the bank ports, at 0.7795 to 0.7798 fills per cycle against a ceiling of 0.7805 (README, Known issues).
+``make soak-fill FILL_SEEDS="31 ... 42" FILL_LENGTH=10`` on the shipped tree passes on seeds 32 to 42 (113,611,829 checks) and fails on seed 31. Seed 31 misses the bench's 0.78 floor of the miss stream with 90 % of the bank ports, at 0.7795 to 0.7798 per cycle for fills, write-backs and ReadUniques, against a ceiling of 0.7805 (README, Known issues).
