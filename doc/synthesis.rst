@@ -200,7 +200,7 @@ abc is given the clock period but not the port delays, so it maps a path from an
 - ``zam_tracker``. ``victim.advance`` and ``chain.ready`` followed the A2 advance signal, which also enables some 700 data flops of A2 and A3, to the end of its buffer tree (324.3 ps, and -3.2 ps in layout). They now come from their own copies of the A2 valid and hit flops, and the combiner append, read and close ports and ``perf_ops_o`` from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets (360.3 ps, against 283.9 ps for a plain decode).
 - ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module (178.1 to 363.1 ps). The flat and hierarchical netlists keep the two modules.
 - ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs no longer pass a set select before ``recall_block_next_o`` and the drain pick (235.4 to 294.5 ps in the same flow).
-- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The lookup decodes the set one-hot beside the tag compares, ANDs it into every slot match and ORs the matches per way, and each half of the ways picks its first hit, the upper half only when the lower one misses. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, because abc had matched the lookup to the slower update paths from ``alloc_slot_i`` (179.0 to 331.6 ps).
+- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, because abc had matched the lookup to the slower update paths from ``alloc_slot_i`` (179.0 to 331.6 ps). The lookup is now a kept submodule, ``zam_lb_lookup`` with ``(* keep_hierarchy *)``. It decodes the set one-hot beside the tag compares and ANDs it into every slot match. The hit is the OR of the 128 matches, and the way is the first hit of the ORs per way, the upper half of the ways only when the lower one misses. abc then maps the lookup for its own delay from ``lookup_line_addr_i`` instead of with the slot updates, and each address bit still drives one XNOR per slot. In unit runs (``syn/synth.sh``) the worst path from an input to an output went from 307.5 to 328.9 ps (``lookup_slot_o``, 11 levels), and ``lookup_hit_o`` from 314.6 ps (12 levels) to 336.7 ps (11 levels). The layout has not been run on this RTL. A kept module for the hit alone gave the hit 345.6 ps, but the way pick then fell to 227.4 ps when mapped in the directory and to 235.0 ps as a kept module of its own, so neither split was kept. The proof below gives 12,703 cells against the previous directory.
 - ``zam_fill_table``. Each of the three line compares (commit, refill and lookup) and its reduction is a kept submodule, ``zam_fill_match`` with ``(* keep_hierarchy *)``, which also decodes the acknowledged entry. The acknowledged entry's block flag, slot and line address are read through one-hot selects instead of muxes on the tag. abc had mapped the flags together with the index encoders and the write enables, in long chains from the ports. Trees of kept wires inside the module did not help, because abc does not cut at kept wires (275.9 to 397.5 ps).
 - ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
 

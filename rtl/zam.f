@@ -34,6 +34,7 @@ rtl/zam_combiner_split.sv
 rtl/zam_combiner.sv
 rtl/zam_int_alu.sv
 rtl/zam_fp_alu.sv
+rtl/zam_lb_lookup.sv
 rtl/zam_lb_directory.sv
 rtl/zam_lb_forward.sv
 rtl/zam_lb_rmw.sv

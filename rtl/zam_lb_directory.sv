@@ -73,65 +73,27 @@ module zam_lb_directory
   endfunction
 
   // LOOKUP
-  localparam int unsigned HALF_WAYS = ZAM_WAYS / 2;
-
-  logic     [ZAM_SET_W-1:0]                lookup_set;
-  zam_tag_t                                lookup_tag;
-  logic     [ ZAM_SETS-1:0]                lookup_set_hot;
-  logic     [ZAM_SLOTS-1:0]                slot_live;
-  logic     [ZAM_SLOTS-1:0]                slot_used;
-  logic     [ZAM_SLOTS-1:0]                slot_match;
-  logic     [ ZAM_SETS-1:0][ ZAM_WAYS-1:0] set_hit;
-  logic     [ ZAM_WAYS-1:0]                way_hit;
-  logic     [          1:0]                half_hit;
-  logic     [          1:0][ZAM_WAY_W-2:0] half_way;
-  logic     [ZAM_WAY_W-1:0]                hit_way;
-
-  assign lookup_set = zam_set_of(lookup_line_addr_i);
-  assign lookup_tag = zam_tag_of(lookup_line_addr_i);
-
-  // The set is decoded beside the tag compares and ANDed into every match, so
-  // the late address bits see no select tree after the compares.
-  for (genvar set = 0; set < ZAM_SETS; set++) begin : g_lookup_set
-    assign lookup_set_hot[set] = lookup_set == ZAM_SET_W'(set);
-  end
+  logic [ZAM_SLOTS-1:0] slot_live;
+  logic [ZAM_SLOTS-1:0] slot_used;
+  logic [ZAM_WAY_W-1:0] hit_way;
 
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot
     assign slot_live[slot] = state_q[slot] inside {ZAM_SLOT_NEED_FILL, ZAM_SLOT_FILLING,
                                                    ZAM_SLOT_VALID, ZAM_SLOT_DRAINING};
     assign slot_used[slot] = state_q[slot] != ZAM_SLOT_INVALID;
-    assign slot_match[slot] = slot_live[slot] && tag_q[slot] == lookup_tag;
   end
 
-  // SET SELECT
-  for (genvar set = 0; set < ZAM_SETS; set++) begin : g_set_hit
-    assign set_hit[set] = slot_match[set*ZAM_WAYS+:ZAM_WAYS] & {ZAM_WAYS{lookup_set_hot[set]}};
-  end
+  // The compares, the hit and the way pick are kept apart from the slot
+  // updates, so that abc maps them for the delay from the address.
+  zam_lb_lookup u_lookup (
+      .tag_i      (tag_q),
+      .live_i     (slot_live),
+      .line_addr_i(lookup_line_addr_i),
+      .hit_o      (lookup_hit_o),
+      .way_o      (hit_way)
+  );
 
-  always_comb begin
-    way_hit = '0;
-    for (int set = 0; set < ZAM_SETS; set++) begin
-      way_hit |= set_hit[set];
-    end
-  end
-
-  // PRIORITY PICK
-  // Each half of the ways is picked on its own, and the upper half is taken
-  // only when the lower one misses.
-  for (genvar half = 0; half < 2; half++) begin : g_half
-    zam_find_first #(
-        .N(HALF_WAYS)
-    ) u_half_way (
-        .in_i   (way_hit[half*HALF_WAYS+:HALF_WAYS]),
-        .index_o(half_way[half]),
-        .found_o(half_hit[half])
-    );
-  end
-
-  assign hit_way = half_hit[0] ? {1'b0, half_way[0]} : {half_hit[1], half_way[1]};
-
-  assign lookup_hit_o = |half_hit;
-  assign lookup_slot_o = {lookup_set, hit_way};
+  assign lookup_slot_o = {zam_set_of(lookup_line_addr_i), hit_way};
 
   // EVICTION
   // The occupied bit has its own set and way decodes, apart from the write

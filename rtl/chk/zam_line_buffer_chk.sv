@@ -448,7 +448,7 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .alloc_valid_i          (dir.alloc_valid),
     .alloc_slot_i           (dir.alloc_slot),
     .alloc_line_addr_i      (dir.alloc_line_addr),
-    .lookup_way_hit_i       (u_directory.way_hit),
+    .lookup_way_hit_i       (u_directory.u_lookup.way_hit),
     .readout_done_valid_i   (residency.readout_done_valid),
     .readout_done_slot_i    (residency.readout_done_slot),
     .release_valid_i        (residency.release_valid),

@@ -51,6 +51,7 @@ rtl=(
   "$root/rtl/lib/zam_rf_1r1w.sv"
   "$root/rtl/zam_fp_alu.sv"
   "$root/rtl/zam_int_alu.sv"
+  "$root/rtl/zam_lb_lookup.sv"
   "$root/rtl/zam_lb_directory.sv"
   "$root/rtl/zam_lb_wake.sv"
   "$root/rtl/zam_lb_forward.sv"
