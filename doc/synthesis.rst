@@ -171,7 +171,7 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 ``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
-``zam_lb_directory``                    30,425  307.5        307.5        1,031.3      911.7        1,663.6
+``zam_lb_directory``                    30,688  328.9        328.9        1,116.1      934.0        1,687.5
 ``zam_fill_victim``                     31,479  608.3        608.3        791.1        780.0        1,473.1
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
@@ -200,7 +200,7 @@ abc is given the clock period but not the port delays, so it maps a path from an
 - ``zam_tracker``. ``victim.advance`` and ``chain.ready`` come from their own copies of the A2 valid and hit flops, so they do not wait for the end of the buffer tree of the A2 advance signal, which also enables some 700 data flops of A2 and A3. The combiner append, read and close ports and ``perf_ops_o`` come from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets.
 - ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module. The flat and hierarchical netlists keep the two modules.
 - ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs pass no set select before ``recall_block_next_o`` and the drain pick.
-- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i`` (176.5 to 299.1 ps on ``evict_valid_o``). The lookup decodes the set one-hot beside the tag compares, ANDs it into every slot match and ORs the matches per way, and each half of the ways picks its first hit, the upper half only when the lower one misses. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, because abc had matched the lookup to the slower update paths from ``alloc_slot_i`` (179.0 to 331.6 ps).
+- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i``. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, so that abc does not match the lookup to the slower update paths from ``alloc_slot_i``. The lookup is a kept submodule, ``zam_lb_lookup`` with ``(* keep_hierarchy *)``. It decodes the set one-hot beside the tag compares and ANDs it into every slot match. The hit is the OR of the 128 matches, and the way is the first hit of the ORs per way, the upper half of the ways only when the lower one misses. abc then maps the lookup for its own delay from ``lookup_line_addr_i`` instead of with the slot updates, and each address bit drives one XNOR per slot. In the unit run (``syn/synth.sh``) the worst path from an input to an output has 328.9 ps (``lookup_slot_o``, 11 levels), and ``lookup_hit_o`` 336.7 ps (11 levels). Against the directory with the lookup mapped in the module, whose unit run gave 307.5 and 314.6 ps, the proof below gives 12,703 cells.
 - ``zam_fill_table``. Each of the three line compares (commit, refill and lookup) and its reduction is a kept submodule, ``zam_fill_match`` with ``(* keep_hierarchy *)``, which also decodes the acknowledged entry. The acknowledged entry's block flag, slot and line address are read through one-hot selects instead of muxes on the tag. Without the kept submodules abc maps the flags together with the index encoders and the write enables, in long chains from the ports. Kept wires inside the module are no substitute, because abc does not cut at kept wires.
 - ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
 
