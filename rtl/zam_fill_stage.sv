@@ -60,21 +60,18 @@ module zam_fill_stage
   logic ready_valid_q;
   zam_slot_t ready_slot_q;
 
-  // BUFFER PICKS, ONE-HOT
-  logic [BUFFERS-1:0] first_pick_q;  // lowest free buffer
-  logic [BUFFERS-1:0] second_pick_q;  // next free buffer above it
-
   logic [BUFFERS-1:0] free;
+  logic [BUFFERS-1:0] free_rest;
+  logic [INDEX_W-1:0] first_free;
+  logic [INDEX_W-1:0] second_free;
   /* verilator lint_off UNUSEDSIGNAL */
+  // The room flag keeps two buffers free whenever a lane can deliver.
+  logic first_found;
+  logic second_found;
   // The index output of the age matrix is used instead.
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ZAM_FILL_LANES-1:0][BUFFERS-1:0] target;
-  logic [ZAM_FILL_LANES-1:0][BUFFERS-1:0] load;
   logic [ZAM_FILL_LANES-1:0][INDEX_W-1:0] alloc_index;
-  logic [ZAM_FILL_LANES:0][BUFFERS-1:0] free_next;  // by the number of beats taken now
-  logic [ZAM_FILL_LANES:0][BUFFERS-1:0] first_next;
-  logic [ZAM_FILL_LANES:0][BUFFERS-1:0] second_next;
   logic [ZAM_FILL_LANES-1:0] alloc_go;
   logic [BUFFERS-1:0] alloc;
   logic [ZAM_WORDS-1:0][BUFFERS-1:0] bank_request;
@@ -97,78 +94,39 @@ module zam_fill_stage
   logic done_found;
 
   // ALLOCATION
-  // Lane 0 takes the lowest free buffer and lane 1 the next one, or the
-  // lowest when lane 0 is idle. Both picks come one-hot from flops, so the
-  // load enables of the data flops are the beat valids gated with a pick,
-  // with no index encoder in front of them.
+  // Lane 0 takes the lowest free buffer and lane 1 the next one.
   assign free = ~valid_q;
 
-  assign target[0] = first_pick_q;
-  assign target[1] = beat_valid_i[0] ? second_pick_q : first_pick_q;
+  zam_find_first #(
+      .N(BUFFERS)
+  ) u_first_free (
+      .in_i   (free),
+      .index_o(first_free),
+      .found_o(first_found)
+  );
 
-  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_load
-    assign load[lane] = {BUFFERS{beat_valid_i[lane]}} & target[lane];
+  always_comb begin
+    free_rest = free;
+    free_rest[first_free] = 1'b0;
+  end
 
-    // Index for the age matrix
-    for (genvar bit_index = 0; bit_index < INDEX_W; bit_index++) begin : g_index
-      logic [BUFFERS-1:0] select;
-      for (genvar index = 0; index < BUFFERS; index++) begin : g_select
-        assign select[index] = ((index >> bit_index) & 1) == 1;
+  zam_find_first #(
+      .N(BUFFERS)
+  ) u_second_free (
+      .in_i   (free_rest),
+      .index_o(second_free),
+      .found_o(second_found)
+  );
+
+  assign alloc_index[0] = first_free;
+  assign alloc_index[1] = beat_valid_i[0] ? second_free : first_free;
+
+  always_comb begin
+    alloc = '0;
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      if (beat_valid_i[lane]) begin
+        alloc[alloc_index[lane]] = 1'b1;
       end
-      assign alloc_index[lane][bit_index] = |(target[lane] & select);
-    end
-  end
-
-  assign alloc = load[0] | load[1];
-
-  // NEXT PICKS
-  // Computed for each number of beats taken now, which selects one set at
-  // the pick flops. One beat always takes the first pick and two take both.
-  // With no buffer free a pick falls back to buffer 0, as an index encoder
-  // would, and stays one-hot. Beats never arrive then, because room_o keeps
-  // two buffers free.
-  for (genvar taken = 0; taken <= ZAM_FILL_LANES; taken++) begin : g_next
-    logic [BUFFERS-1:0] taken_now;
-    logic [BUFFERS-1:0] first_lowest;
-    logic [BUFFERS-1:0] second_lowest;
-
-    if (taken == 0) begin : g_none
-      assign taken_now = '0;
-    end else if (taken == 1) begin : g_one
-      assign taken_now = first_pick_q;
-    end else begin : g_two
-      assign taken_now = first_pick_q | second_pick_q;
-    end
-
-    assign free_next[taken] = (free | complete) & ~taken_now;
-
-    zam_prio_arb #(
-        .N(BUFFERS)
-    ) u_first (
-        .req_i  (free_next[taken]),
-        .grant_o(first_lowest)
-    );
-
-    zam_prio_arb #(
-        .N(BUFFERS)
-    ) u_second (
-        .req_i  (free_next[taken] & ~first_lowest),
-        .grant_o(second_lowest)
-    );
-
-    assign first_next[taken] = {first_lowest[BUFFERS-1:1], first_lowest[0] | ~|free_next[taken]};
-    assign second_next[taken] = {
-      second_lowest[BUFFERS-1:1], second_lowest[0] | ~|(free_next[taken] & ~first_lowest)
-    };
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      first_pick_q  <= BUFFERS'(1);
-      second_pick_q <= BUFFERS'(2);
-    end else begin
-      first_pick_q  <= first_next[beats_taken];
-      second_pick_q <= second_next[beats_taken];
     end
   end
 
@@ -321,14 +279,12 @@ module zam_fill_stage
       end
     end
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
-      for (int index = 0; index < BUFFERS; index++) begin
-        if (load[lane][index]) begin
-          slot_q[index] <= beat_slot_i[lane];
-          beat_q[index] <= beat_index_i[lane];
-          go_q[index] <= alloc_go[lane];
-          waiting_q[index] <= '1;
-          data_q[index] <= beat_data_i[lane];
-        end
+      if (beat_valid_i[lane]) begin
+        slot_q[alloc_index[lane]] <= beat_slot_i[lane];
+        beat_q[alloc_index[lane]] <= beat_index_i[lane];
+        go_q[alloc_index[lane]] <= alloc_go[lane];
+        waiting_q[alloc_index[lane]] <= '1;
+        data_q[alloc_index[lane]] <= beat_data_i[lane];
       end
     end
   end

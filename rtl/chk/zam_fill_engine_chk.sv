@@ -61,8 +61,6 @@ module zam_fill_engine_chk
     input logic      [    ZAM_RECALLS-1:0]                      recall_block_valid_i,
     input logic      [    ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] recall_block_addr_i,
     input logic      [   FILL_BUFFERS-1:0]                      stage_valid,
-    input logic      [   FILL_BUFFERS-1:0]                      stage_first_pick,
-    input logic      [   FILL_BUFFERS-1:0]                      stage_second_pick,
     input logic                                                 candidate_valid,
     input logic                                                 candidate_recalled,
 
@@ -188,8 +186,6 @@ module zam_fill_engine_chk
   logic lane_in_table_ok;
   logic ack_accept;
   int stage_free;
-  logic [FILL_BUFFERS-1:0] stage_first_free;
-  logic [FILL_BUFFERS-1:0] stage_second_free;
   logic stage_room_q;
   int held_backlog_q;
 
@@ -479,27 +475,6 @@ module zam_fill_engine_chk
 
   a_stage_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(lrd_accept) <= stage_free);
-
-  // STAGING PICKS
-  always_comb begin
-    stage_first_free  = '0;
-    stage_second_free = '0;
-    for (int index = FILL_BUFFERS - 1; index >= 0; index--) begin
-      if (!stage_valid[index]) begin
-        stage_second_free = stage_first_free;
-        stage_first_free = '0;
-        stage_first_free[index] = 1'b1;
-      end
-    end
-  end
-
-  a_stage_first_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_free >= 1 |-> stage_first_pick == stage_first_free);
-
-  a_stage_second_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_free >= 2 |-> stage_second_pick == stage_second_free);
 
   // HELD REPORTS
   // Every last beat is reported on its own lane in the cycle it is accepted.
@@ -1407,8 +1382,6 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .recall_block_valid_i (recall_block_valid_i),
     .recall_block_addr_i  (recall_block_addr_i),
     .stage_valid          (u_stage.valid_q),
-    .stage_first_pick     (u_stage.first_pick_q),
-    .stage_second_pick    (u_stage.second_pick_q),
     .candidate_valid      (u_mshr.candidate_valid_q),
     .candidate_recalled   (u_mshr.candidate_recalled),
     .fill_valid           (bank.fill_valid),
