@@ -255,8 +255,6 @@ Residency
 
 Slot states are invalid, need-fill, filling, valid and draining. An MSHR is freed in the cycle the last fill beat is accepted, because the data then sits in fill staging, and a freed MSHR sends the next waiting ReadUnique in the following cycle. The slot becomes valid when all eight words are in the banks. Fill words for a slot wait until its victim readout is complete.
 
-Fill staging keeps every accepted beat in a beat buffer until its four words are in the banks. Lane 0 takes the lowest free buffer and lane 1 the next one, or the lowest when lane 0 is idle. Both picks are held one-hot in flops and chosen a cycle ahead from the buffers that are free, emptied and taken in that cycle, once for each number of beats taken, so the load enable of a data register is a beat valid gated with a pick flop. A buffer that empties in one cycle can take a beat in the next. The fill engine checker asserts that the picks are the two lowest free buffers.
-
 The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. The pending-write-back table keeps the address of every line from victim choice or recall readout until its acknowledge. No ReadUnique goes out for a line in the table, nor for a line with a recall between acceptance and response. Write-back staging copies a victim's address from the table when it takes the readout, and the bank reads of that readout carry it for the ECC error log.
 
 Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. The slot of a last beat is read from the MSHR file by the lane tag, late in the cycle, so the directory registers the held report before it decodes the slot and writes the beat poison bits one cycle after the last beat. Nothing reads them earlier, because the slot is filling and not offered to victim choice until it is valid, and fill staging reports it ready three cycles after the last beat at the earliest. The line buffer checker asserts that no slot is reported ready in the cycle of its last beat or the next one.

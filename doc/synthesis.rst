@@ -135,7 +135,7 @@ Worst slack, input to output (ps)       433.6
 
 The block meets 450 MHz at WC before placement. The worst paths run from the fill lane tag input ``lrd1_tag_i`` into the directory's poison bits (314.2 ps, 24 levels). Between registers the worst run from the victim stage's snapshot through the directory allocation into the poison and pLRU bits (376.6 and 429.2 ps, 35 and 36 levels), inside the RMW pipeline into the FP ALU (386.2 ps), and from the directory state through the tracker's issue pick into its ready flops and the chain head (400.9 and 429.5 ps, 35 and 34 levels). The combinational cells of a flat netlist lose their unit names, so the report places no cell in a unit.
 
-A flat run (``make synth``) of the RTL with the registered force match and the port inputs gated by the reset copy alone, one change before the response fix of Design review row 31, meets the clock with 334.3 ps worst setup slack at WC and no failing endpoint (386,007 cells, 49,838 flops, 58,011.2 um2). By path class its worst slacks are 719.0 ps from an input to an output, 334.3 ps from an input to a register, 1,035.5 ps from a register to an output and 361.7 ps between registers. It took 23 minutes. A hierarchical run of the same RTL (``make synth-hier``, 15 minutes) gives 267.6 ps, inside the RMW pipeline from the registered FP flag into the FP ALU (403,013 cells, 50,294 flops, 60,073.7 um2; ``u_tracker`` 40,107 cells, ``u_recall_engine`` 26,759, ``u_combiner`` 23,059, ``u_line_buffer`` 80,216 and ``u_fill_engine`` 167,891). The response fix adds one compare and one select on the status of the member walk, in a unit whose worst endpoint had 1,126.9 ps of slack in the earlier hierarchical run (Per unit), and neither run was repeated after it. Both runs are also of fill staging with an index pick into its data registers (Register paths). The per-path and per-unit tables of this section are of earlier runs. The placed run and the gate-level checks below are of this flat netlist.
+A flat run (``make synth``) of the RTL with the registered force match and the port inputs gated by the reset copy alone, one change before the response fix of Design review row 31, meets the clock with 334.3 ps worst setup slack at WC and no failing endpoint (386,007 cells, 49,838 flops, 58,011.2 um2). By path class its worst slacks are 719.0 ps from an input to an output, 334.3 ps from an input to a register, 1,035.5 ps from a register to an output and 361.7 ps between registers. It took 23 minutes. A hierarchical run of the same RTL (``make synth-hier``, 15 minutes) gives 267.6 ps, inside the RMW pipeline from the registered FP flag into the FP ALU (403,013 cells, 50,294 flops, 60,073.7 um2; ``u_tracker`` 40,107 cells, ``u_recall_engine`` 26,759, ``u_combiner`` 23,059, ``u_line_buffer`` 80,216 and ``u_fill_engine`` 167,891). The response fix adds one compare and one select on the status of the member walk, in a unit whose worst endpoint had 1,126.9 ps of slack in the earlier hierarchical run (Per unit), and neither run was repeated after it. The per-path and per-unit tables of this section are of earlier runs. The placed run and the gate-level checks below are of this flat netlist.
 
 abc maps the long paths (35 to 45 levels) from the directory and the victim stage differently from run to run. Between flat runs of nearly equal RTL their slack has moved by more than 100 ps, so the margin of one run is no bound for a small RTL change. These margins are before placement, and the placed run of the block fails on the same paths (Whole block, placed).
 
@@ -175,13 +175,13 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 ``zam_fill_victim``                     31,479  608.3        608.3        791.1        780.0        1,473.1
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
-``zam_fill_stage`` (16-bit words)       25,016  412.1        412.1        748.6        855.8        1,317.6
+``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
 ``zam_fill_mshr``                       23,290  394.3        394.3        779.6        1,170.4      897.4
 ``zam_fill_wb_stage``                   21,162  465.9        465.9        1,125.5      886.3        1,573.1
 ``zam_combiner``                        23,054  363.1        363.1        631.3        981.7        1,176.3
 ``zam_fill_wb_lanes``                   17,237  312.8        312.8        776.7        927.5        1,373.0
-``zam_fill_stage`` (four 64-bit)        13,592  456.3        456.3        932.8        984.2        1,488.1
+``zam_fill_stage`` (four 64-bit)        14,177  456.8        456.8        945.5        977.2        1,453.9
 ``zam_lb_bank_sched``                   9,775   435.6        435.6        1,090.7      1,269.1      1,763.4
 ``zam_fp_alu``                          6,613   316.2        n/a          n/a          n/a          n/a
 ``zam_lb_bank_array``                   5,118   619.0        none         1,125.1      619.0        none
@@ -224,28 +224,6 @@ The combiner's sign extension moved into the package (``zam_sign_extend``), whic
 ``zam_fill_wb_stage`` gained a register instead. The recall force had run through the slot match and the age pick of the victim readouts into ``read_line_addr_o`` within the cycle. The match is now registered, so a forced victim is read first from the cycle after the force, while ``forced_wait_o`` still follows the force in its own cycle (152.7 to 465.9 ps). The recall tests keep their worst write-back latency of 21 cycles.
 
 The directory also gained a register. It registers the held-line reports before it decodes their slots, so the beat poison bits of a fill are written one cycle after its last beat (Architecture, section Residency). The slot comes from the lane tag through the MSHR file. The placed run of the block (Whole block, placed) is of the RTL without this register, and its inputs into the directory fail on 256 endpoints with a worst slack of -724.0 ps. In the unit run the held inputs now end at 20 flops, and the path from those flops into the poison bits has 11 levels and 1,663.6 ps. Against the previous directory behind one register on the held inputs, the proof as above gives 5,780 cells. The lookup, which did not change, went from 331.6 to 307.5 ps in the same run, because abc mapped the unit differently. The line buffer unit test, whose model writes the poison a cycle after the held report, and the top-level tests cover the delay.
-
-Register paths
---------------
-
-Fill staging loads its data registers from registered buffer picks. Both picks are one-hot flops, chosen a cycle ahead for each number of beats taken (Architecture, section Residency), so a load enable is a beat valid and a pick flop in one gate, ahead of the buffer tree and the lane select. The next picks start at ``fill_ready_i`` and the buffer state and end at the 32 pick flops. Compared with an index pick, in which the load enables and the lane select of ``data_q`` come from ``valid_q`` through two find-first encoders, the index select of lane 1 and a decode per buffer, no port moves a cycle. The placed run of the block and both staging layouts are of the index pick form. In the placed run, paths inside fill staging fail by up to 663.2 ps on 256 endpoints, and in the earlier attempt, before the input gating, the index pick path failed by 1,520.7 ps from ``valid_q[4]`` and by 1,148.1 ps from ``lrd0_valid_i`` (Whole block, placed).
-
-We measured both forms with unit synthesis, ``syn/synth.sh build/<name> DESIGN_NAME=zam_fill_stage`` with no top parameters for the default size and with the two parameter sets of ``syn/pnr_units.txt``, and read the paths into ``data_q`` from the netlist with OpenSTA. Slacks are at WC in ps, and levels count the cells after the launch point.
-
-=================================  ======  ===========  =========  ==========  ======================  ==============================
-Size and form                      Cells   Worst slack  In to reg  Reg to reg  Register to ``data_q``  ``beat_valid_i`` to ``data_q``
-=================================  ======  ===========  =========  ==========  ======================  ==============================
-16 buffers of 64 bits, index pick  53,365  420.4        734.0      1,301.2     1,312.4 (17 levels)     1,036.6 (10 levels)
-16 buffers of 64 bits, registered  53,729  412.6        777.3      1,346.1     1,755.0 (8 levels)      1,089.3 (8 levels)
-16 buffers of 16 bits, index pick  25,150  378.9        705.8      1,281.2     1,281.7 (16 levels)     1,062.3 (9 levels)
-16 buffers of 16 bits, registered  25,016  412.1        748.6      1,317.6     1,784.4 (6 levels)      1,095.4 (8 levels)
-4 buffers of 64 bits, index pick   14,177  456.8        945.5      1,453.9     1,651.1 (9 levels)      1,047.1 (11 levels)
-4 buffers of 64 bits, registered   13,592  456.3        932.8      1,488.1     1,755.0 (7 levels)      1,177.8 (7 levels)
-=================================  ======  ===========  =========  ==========  ======================  ==============================
-
-In every run the worst path is ``force_slot_i`` to ``forced_wait_o``, from an input to an output. From ``beat_valid_i`` into ``data_q`` the default size has three buffers, the enable gate, two buffers and the two levels of the lane select. At the default size the worst path into the pick flops runs from ``rst_ni`` through the bank handshakes (813.8 ps, 16 levels), and from ``fill_ready_i`` it has 839.5 ps and 14 levels. No net on these paths drives more than 10 loads in either form, because synthesis buffers the enables in trees.
-
-The registered picks were proven equal to the index pick with the Yosys flow of Port paths: 3,844 cells with four buffers of 1-bit words, 5,356 with four buffers of 64-bit words, 8,814 with 16 buffers of 16-bit words and 12,270 at the default size. ``equiv_simple`` leaves the registers that the picks load, and ``equiv_induct`` proves them at its default depth of four cycles, over which a pick flop follows from the buffer state one cycle earlier. The fill engine unit test prints the same summary on all three seeds with either form.
 
 Forwarding loop and prefix adds
 -------------------------------
@@ -316,7 +294,7 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit, except ``zam_response``, ``fill_stage`` and ``fill_stage_wide`` (Units without a pass). All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, on eight cores. Runs were two at a time, except that the ``recall`` run shared its first 14 minutes with two other layouts and the placed run of the whole block, after a queue script started units early. One of those, ``lb_directory``, was stopped and counts as not run. The runs of ``fill_table`` and ``fill_stage_wide`` each shared the machine with the counted ``lb_directory`` run, and all three with unit syntheses and tests at the lowest priority.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit, except ``zam_response`` (Units without a pass). All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, on eight cores. Runs were two at a time, except that the ``recall`` run shared its first 14 minutes with two other layouts and the placed run of the whole block, after a queue script started units early. One of those, ``lb_directory``, was stopped and counts as not run. The runs of ``fill_table`` and ``fill_stage_wide`` each shared the machine with the counted ``lb_directory`` run, and all three with unit syntheses and tests at the lowest priority.
 
 =====================  =======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
@@ -369,9 +347,6 @@ The units below have no passing layout of their shipped RTL, so ``make pnr`` on 
    * - ``zam_response``
      - The passing run (463.3 ps at WC) is of the RTL before members merged behind a double-bit error answered POISON (Design review, row 31). The shipped RTL adds a compare and a select on the status of the member walk and has not been laid out.
      - not run since the change
-   * - ``fill_stage``, ``fill_stage_wide``
-     - The passing runs (220.4 and 396.3 ps at WC) are of fill staging with an index pick into its data registers (Register paths). The shipped RTL with registered buffer picks has not been laid out.
-     - not run on the shipped RTL
 
 ``lb_directory`` missed on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree that takes 304.5 ps of the path, and the compare, the hit reduction and the way pick take the rest. In the block the same path runs from the pop of the ingress chain queue through the tracker into the lookup and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in ``make synth-hier`` of the shipped RTL. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. ``fill_table``, which had missed by 16.1 ps on its RTL before the kept compare submodules, now passes with 88.6 ps.
 
@@ -481,7 +456,7 @@ On the netlist of the RTL before write-back staging registered its force match, 
 Not run
 =======
 
-- ``make synth``, ``make synth-hier``, ``make place`` and the gate-level checks on the RTL with the response status fix and the registered staging picks. Their runs above are of the RTL before both.
+- ``make synth``, ``make synth-hier``, ``make place`` and the gate-level checks on the RTL with the response status fix. Their runs above are of the RTL one change before it.
 - The setup repair of the placed whole block to its end (two attempts, both stopped), and any clock tree or route of the whole block.
 - Layouts of the units that Units without a pass lists as not run.
 - Gate-level checks on the netlist of ``make synth-hier``.

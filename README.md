@@ -119,9 +119,9 @@ The protocol models pass in `make model` (672,029 and 3,666,534 states). `make s
 
 ## Known issues
 
-- The placed run of the whole block fails setup at WC by 1,798.4 ps on 22,605 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time and does not end within a working session. Both attempts were stopped, the second after 18 minutes at -326.8 ps, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the recall engine into the tracker through the lookup's release correction, the line-port inputs into fill staging, the barrier's and the RMW pipeline's own paths, and the tracker into its chain and issue units. In the shipped RTL fill staging loads its data registers from registered buffer picks, which the placed run does not include, and none of the other groups has been restructured (Synthesis, sections Whole block, placed and Register paths).
-- Layout is not complete, so `make pnr` on the whole list fails. 21 of the 23 listed units pass. `lb_directory` misses setup at WC by 9.7 ps from `lookup_line_addr_i` to `lookup_hit_o`, an input-to-output path of 40 % of the cycle, of which 304.5 ps is the buffer tree that takes each address bit to the tag compares of all 128 slots. In `make synth-hier` the block gives that path from 414.5 ps to 2,067.7 ps of the cycle. `fill_victim` has no counted run with the current SDC, because its one run was stopped after three minutes. The passing layout of `zam_response` is of its RTL before the status fix of Design review row 31, and those of `fill_stage` and `fill_stage_wide` are of the staging RTL with an index pick into the data registers (Synthesis, section Units without a pass).
-- `make synth`, `make synth-hier`, `make place`, `make gatesim` and `make gate-x` ran on the RTL before the response status fix, which adds one compare and one select to the response unit's member walk, and with the index pick into the data registers of fill staging (Synthesis, section Whole block).
+- The placed run of the whole block fails setup at WC by 1,798.4 ps on 22,605 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time and does not end within a working session. Both attempts were stopped, the second after 18 minutes at -326.8 ps, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the recall engine into the tracker through the lookup's release correction, the line-port inputs into fill staging, the barrier's and the RMW pipeline's own paths, and the tracker into its chain and issue units. None of these has been restructured in the shipped RTL (Synthesis, section Whole block, placed).
+- Layout is not complete, so `make pnr` on the whole list fails. 21 of the 23 listed units pass. `lb_directory` misses setup at WC by 9.7 ps from `lookup_line_addr_i` to `lookup_hit_o`, an input-to-output path of 40 % of the cycle, of which 304.5 ps is the buffer tree that takes each address bit to the tag compares of all 128 slots. In `make synth-hier` the block gives that path from 414.5 ps to 2,067.7 ps of the cycle. `fill_victim` has no counted run with the current SDC, because its one run was stopped after three minutes. The passing layout of `zam_response` is of its RTL before the status fix of Design review row 31 (Synthesis, section Units without a pass).
+- `make synth`, `make synth-hier`, `make place`, `make gatesim` and `make gate-x` ran on the RTL before the response status fix, which adds one compare and one select to the response unit's member walk (Synthesis, section Whole block).
 - `make soak-fill FILL_LENGTH=10` on seed 31 gives 0.7795 to 0.7798 fills per cycle on the fill engine bench's miss stream with 90 % of the bank ports, below the bench's own 0.78 floor and against a ceiling of 0.7805. The CI seeds and eleven other seeds pass, and the top-level miss stream meets its 0.75 target at 0.774 (Verification, section Second soak).
 - abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 334.3 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
 - The forced write-through budget of write-back staging assumes that the victim readout of a forced slot is already in staging. A readout still queued ahead of a full staging is not covered by that budget. The worst recall write-back measured with staging full is 21 cycles of the 48 allowed (`recall_forced_staging`).
