@@ -272,3 +272,15 @@ A second soak ran ``make soak SEEDS="101 ... 124" ROUNDS=300`` on the RTL before
 The same pass ran ``race_storm`` on seeds 501 to 610 and the 19 recall tests on seeds 501 to 560, 1,250 runs that all passed. The closest floor was the count of recalls with a ReadUnique outstanding in ``race_storm``, 22 against a floor of 20.
 
 ``make soak-fill FILL_SEEDS="31 ... 42" FILL_LENGTH=10`` on the shipped tree passes on seeds 32 to 42 (113,611,829 checks) and fails on seed 31. Seed 31 misses the bench's 0.78 floor of the miss stream with 90 % of the bank ports, at 0.7795 to 0.7798 per cycle for fills, write-backs and ReadUniques, against a ceiling of 0.7805 (README, Known issues).
+
+Third soak
+----------
+
+The third soak ran on the RTL with the registered held report in the directory and the victim choice from class flags. It differs from the shipped RTL only in the directory lookup, which was proven equal to that form (Synthesis, section Port paths).
+
+- ``make soak SEEDS="125 ... 148" ROUNDS=300``: all 24 seeds pass, with 501,000 to 574,000 operations, 75 to 107 resets and 11,300 to 14,500 recalls each.
+- ``race_storm`` on seeds 501 to 560 and every test whose name contains ``poison``, ``ecc`` or ``victim`` (19 tests) on seeds 601 to 620: 435 of 440 runs pass. The five failures were ``poison_fill_lanes``, whose check that every tag is logged alone at least once missed one tag in 24 rounds. The block matched the reference model in every one of them. The test now adds rounds, up to four times its count, while a case is missing, and passes on seeds 601 to 640 (Test plan).
+- The line buffer unit test on seeds 1 to 12 found that its held-pair phase could start a fill on slot -1 when fewer than 16 clean valid slots were left (seeds 8 and 11). The phase now fills 24 slots first, a fill without a slot fails the test, and seeds 1 to 12 pass.
+- ``make soak-fill FILL_SEEDS="41 ... 64" FILL_LENGTH=5`` passes on 18 seeds and ``FILL_SEEDS="31 65 66 67 68 69" FILL_LENGTH=10`` on four. Seeds 41, 45, 46, 48, 50 and 51 at length 5 and 31 and 67 at length 10 miss the bench's 0.78 floor on the miss stream with 90 % of the bank ports, at 0.7787 to 0.7798 per cycle. No assertion fired, and the same seeds give the same figures on the RTL before the directory and victim changes.
+
+The floor misses are a loss in the MSHR file. It picks the next waiting line round-robin over the sets, one line a set per turn. When one set receives a new line every 16 cycles while nine to fourteen other sets have lines waiting, that set's lines wait up to 124 cycles in need-fill, the set fills, the append stage holds on it, and the queue of waiting lines runs empty while MSHRs stand idle. On seed 41 this costs 559 idle MSHR cycles, about 14 fills over the 10,250 cycles of the phase. Letting the set pointer move on only when the winning set has no other waiting line removes it on those seeds. That change is not in the shipped RTL (README, Known issues).
