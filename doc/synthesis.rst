@@ -294,7 +294,7 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit, except ``zam_response`` (Units without a pass). All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, on eight cores. Runs were two at a time, except that the ``recall`` run shared its first 14 minutes with two other layouts and the placed run of the whole block, after a queue script started units early. One of those, ``lb_directory``, was stopped and counts as not run. The runs of ``fill_table`` and ``fill_stage_wide`` each shared the machine with the counted ``lb_directory`` run, and all three with unit syntheses and tests at the lowest priority.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit. All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, on eight cores, at most two at a time and beside unit syntheses and tests at the lowest priority.
 
 =====================  =======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
@@ -308,7 +308,7 @@ Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup B
 ``fill_stage``         59,363   0         0           220.4     85.7     560.8     37.8
 ``fill_table``         56,721   0         0           88.6      92.9     474.3     41.0
 ``fill_wb_lanes``      56,409   0         0           58.2      99.9     542.0     43.4
-``zam_response``       45,913   0         0           463.3     72.2     663.9     19.5
+``zam_response``       45,897   0         0           301.3     85.8     573.6     18.9
 ``zam_watch_table``    45,843   0         0           108.6     92.8     751.9     40.9
 ``fill_stage_wide``    36,622   0         0           396.3     93.6     636.4     41.5
 ``zam_lb_bank_sched``  35,369   0         0           133.6     78.0     504.6     34.7
@@ -339,16 +339,13 @@ The units below have no passing layout of their shipped RTL, so ``make pnr`` on 
      - Result
      - Path or reason
    * - ``lb_directory``
-     - 88,310 cells, every net routed, no DRC, setup -9.7 ps at WC, hold 96.2 ps at WC, setup 389.8 ps and hold 42.6 ps at BC. Earlier runs were stopped or killed for memory and count as not run.
-     - ``lookup_line_addr_i`` to ``lookup_hit_o``, an input-to-output path of 40 % of the cycle
+     - 88,750 cells, every net routed, no DRC, setup -9.2 ps at WC, hold 83.9 ps at WC, setup 383.9 ps and hold 42.3 ps at BC. This is the second of two counted runs. The first, of the directory with the lookup mapped inside the module and the held reports unregistered, gave -9.7 ps on ``lookup_hit_o`` (88,310 cells).
+     - ``lookup_line_addr_i`` to ``lookup_slot_o``, an input-to-output path of 40 % of the cycle
    * - ``fill_victim``
      - No counted run with the current SDC. One run of the shipped RTL was stopped in global placement after three minutes, to leave the machine to the whole-block syntheses and the placed run.
      - stopped
-   * - ``zam_response``
-     - The passing run (463.3 ps at WC) is of the RTL before members merged behind a double-bit error answered POISON (Design review, row 31). The shipped RTL adds a compare and a select on the status of the member walk and has not been laid out.
-     - not run since the change
 
-``lb_directory`` missed on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree that takes 304.5 ps of the path, and the compare, the hit reduction and the way pick take the rest. In the block the same path runs from the pop of the ingress chain queue through the tracker into the lookup and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in ``make synth-hier`` of the shipped RTL. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. ``fill_table``, which had missed by 16.1 ps on its RTL before the kept compare submodules, now passes with 88.6 ps.
+``lb_directory`` misses on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree, 287.0 ps of the path from ``lookup_line_addr_i[12]``, and the compare, the set gating and the way pick take the rest. On the worst path one AND4x1 of the tag compare drives 11.6 fF at a slew of 188.6 ps and takes 113.3 ps, and the repair after routing left it at that size. In the block the lookup runs from the pop of the ingress chain queue through the tracker into the directory and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in ``make synth-hier``. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. A register at either end of the lookup would add a cycle to the append pipeline, and the unit has no SDC override, so the miss stands as a known issue.
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker``, ``zam_recall_engine``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 39, 27 and 21 minutes and peaked at 14.3, 12.3, 10.2 and 9.0 GB, and those of ``lb_directory``, ``fill_table`` and ``fill_stage_wide`` 60, 47 and 21 minutes at 12.6, 9.4 and 5.4 GB.
 
