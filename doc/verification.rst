@@ -283,4 +283,4 @@ The third soak ran on the RTL with the registered held report in the directory a
 - The line buffer unit test on seeds 1 to 12 found that its held-pair phase could start a fill on slot -1 when fewer than 16 clean valid slots were left (seeds 8 and 11). The phase now fills 24 slots first, a fill without a slot fails the test, and seeds 1 to 12 pass.
 - ``make soak-fill FILL_SEEDS="41 ... 64" FILL_LENGTH=5`` passes on 18 seeds and ``FILL_SEEDS="31 65 66 67 68 69" FILL_LENGTH=10`` on four. Seeds 41, 45, 46, 48, 50 and 51 at length 5 and 31 and 67 at length 10 miss the bench's 0.78 floor on the miss stream with 90 % of the bank ports, at 0.7787 to 0.7798 per cycle. No assertion fired, and the same seeds give the same figures on the RTL before the directory and victim changes.
 
-The floor misses are a loss in the MSHR file. It picks the next waiting line round-robin over the sets, one line a set per turn. When one set receives a new line every 16 cycles while nine to fourteen other sets have lines waiting, that set's lines wait up to 124 cycles in need-fill, the set fills, the append stage holds on it, and the queue of waiting lines runs empty while MSHRs stand idle. On seed 41 this costs 559 idle MSHR cycles, about 14 fills over the 10,250 cycles of the phase. Letting the set pointer move on only when the winning set has no other waiting line removes it on those seeds. That change is not in the shipped RTL (README, Known issues).
+The floor misses are a loss in the MSHR file. It picks the next waiting line round-robin over the sets, one line a set per turn. When one set receives a new line every 16 cycles while nine to fourteen other sets have lines waiting, that set's lines wait up to 124 cycles in need-fill, the set fills, the append stage holds on it, and the queue of waiting lines runs empty while MSHRs stand idle. On seed 41 this costs 559 idle MSHR cycles, about 14 fills over the 10,250 cycles of the phase. Letting the set pointer move on only when the winning set has no other waiting line removes it on those seeds, but it lowers the top-level ``miss_stream`` from 0.774 to 0.765 on its CI seed and raises the set-full holds on 16 of 16 seeds, so it is not in the shipped RTL (README, Known issues).
