@@ -301,6 +301,7 @@ Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup B
 =====================  =======  ========  ==========  ========  =======  ========  =======
 ``zam_tracker``        100,287  0         0           72.3      54.5     494.6     13.7
 ``zam_recall_engine``  86,856   0         0           20.6      56.3     459.3     22.1
+``fill_victim``        80,750   0         0           69.2      135.4    675.1     81.5
 ``fill_wb_stage``      71,576   0         0           353.4     54.8     618.0     21.5
 ``lb_rmw``             70,122   0         0           144.4     50.3     541.6     17.1
 ``fill_mshr``          68,629   0         0           134.7     94.5     459.4     41.7
@@ -329,7 +330,7 @@ With the port reference the clock tree step of ``lb_bank_array`` found no hold v
 Units without a pass
 --------------------
 
-The units below have no passing layout of their shipped RTL, so ``make pnr`` on the whole list fails. The table gives the runs with the current SDC. A run that was stopped or killed counts as not run.
+The unit below has no passing layout of its shipped RTL, so ``make pnr`` on the whole list fails. A run that was stopped or killed counts as not run.
 
 .. list-table::
    :header-rows: 1
@@ -341,13 +342,10 @@ The units below have no passing layout of their shipped RTL, so ``make pnr`` on 
    * - ``lb_directory``
      - 88,750 cells, every net routed, no DRC, setup -9.2 ps at WC, hold 83.9 ps at WC, setup 383.9 ps and hold 42.3 ps at BC. This is the second of two counted runs. The first, of the directory with the lookup mapped inside the module and the held reports unregistered, gave -9.7 ps on ``lookup_hit_o`` (88,310 cells).
      - ``lookup_line_addr_i`` to ``lookup_slot_o``, an input-to-output path of 40 % of the cycle
-   * - ``fill_victim``
-     - No counted run with the current SDC. One run of the shipped RTL was stopped in global placement after three minutes, to leave the machine to the whole-block syntheses and the placed run.
-     - stopped
 
 ``lb_directory`` misses on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree, 287.0 ps of the path from ``lookup_line_addr_i[12]``, and the compare, the set gating and the way pick take the rest. On the worst path one AND4x1 of the tag compare drives 11.6 fF at a slew of 188.6 ps and takes 113.3 ps, and the repair after routing left it at that size. In the block the lookup runs from the pop of the ingress chain queue through the tracker into the directory and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in ``make synth-hier``. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. A register at either end of the lookup would add a cycle to the append pipeline, and the unit has no SDC override, so the miss stands as a known issue.
 
-A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker``, ``zam_recall_engine``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 39, 27 and 21 minutes and peaked at 14.3, 12.3, 10.2 and 9.0 GB, and those of ``lb_directory``, ``fill_table`` and ``fill_stage_wide`` 60, 47 and 21 minutes at 12.6, 9.4 and 5.4 GB.
+A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker``, ``zam_recall_engine``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 39, 27 and 21 minutes and peaked at 14.3, 12.3, 10.2 and 9.0 GB, and those of ``fill_victim``, ``lb_directory``, ``fill_table``, ``zam_response`` and ``fill_stage_wide`` 48, 45, 47, 18 and 21 minutes at 16.4, 12.5, 9.4, 6.9 and 5.4 GB. ``fill_victim`` peaked at 16.8 GB in all, so it runs beside small units only. Its detailed route and that of the second ``lb_directory`` run were each paused for a few minutes while memory was short, and both ran to their end.
 
 Whole block, placed
 -------------------
