@@ -115,34 +115,34 @@ A path that runs through a layout unit from an input to an output gets 40 % of t
 Whole block
 ===========
 
-The flat run (``make synth``) is the measure for the whole of ``zam_top``. The run below is of the RTL before the tracker kept its own copies of the line-valid state and the recall block (Architecture, section Issue). Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 24 minutes in about 2.2 GB, with the timing run, on a shared machine.
+The flat run (``make synth``) is the measure for the whole of ``zam_top``. The run below is of the shipped RTL. Its figures are taken before placement, with an ideal clock and no wire load. Synthesis is nearly all abc on one core and took 21 minutes 37 seconds in 2.1 GB, with the timing run, beside the hierarchical run and a CI run.
 
 ======================================  ========
 Figure                                  Value
 ======================================  ========
-Cells, macros included                  389,012
-Flops, macros included                  49,660
+Cells, macros included                  382,481
+Flops, macros included                  49,858
 fakeregfile macros                      28
-Area, cells and macros (um2)            57,744.7
-Worst setup slack, WC (ps)              314.2
+Area, cells and macros (um2)            57,769.0
+Worst setup slack, WC (ps)              333.4
 Total negative slack, WC (ps)           0.0
 Failing endpoints                       0
-Worst slack, register to register (ps)  376.6
-Worst slack, input to register (ps)     314.2
-Worst slack, register to output (ps)    829.7
-Worst slack, input to output (ps)       433.6
+Worst slack, register to register (ps)  359.9
+Worst slack, input to register (ps)     333.4
+Worst slack, register to output (ps)    1,043.4
+Worst slack, input to output (ps)       719.0
 ======================================  ========
 
-The block meets 450 MHz at WC before placement. The worst paths run from the fill lane tag input ``lrd1_tag_i`` into the directory's poison bits (314.2 ps, 24 levels). Between registers the worst run from the victim stage's snapshot through the directory allocation into the poison and pLRU bits (376.6 and 429.2 ps, 35 and 36 levels), inside the RMW pipeline into the FP ALU (386.2 ps), and from the directory state through the tracker's issue pick into its ready flops and the chain head (400.9 and 429.5 ps, 35 and 34 levels). The combinational cells of a flat netlist lose their unit names, so the report places no cell in a unit.
+The block meets 450 MHz at WC before placement. The worst paths run from the write-back acknowledge input ``lwa_valid_i`` into the block slots of the pending-write-back table (333.4 ps, 33 levels). The combinational cells of a flat netlist lose their unit names, so the report places no cell in a unit.
 
-A flat run (``make synth``) of the RTL with the registered force match and the port inputs gated by the reset copy alone, one change before the response fix of Design review row 31, meets the clock with 334.3 ps worst setup slack at WC and no failing endpoint (386,007 cells, 49,838 flops, 58,011.2 um2). By path class its worst slacks are 719.0 ps from an input to an output, 334.3 ps from an input to a register, 1,035.5 ps from a register to an output and 361.7 ps between registers. It took 23 minutes. A hierarchical run of the same RTL (``make synth-hier``, 15 minutes) gives 267.6 ps, inside the RMW pipeline from the registered FP flag into the FP ALU (403,013 cells, 50,294 flops, 60,073.7 um2; ``u_tracker`` 40,107 cells, ``u_recall_engine`` 26,759, ``u_combiner`` 23,059, ``u_line_buffer`` 80,216 and ``u_fill_engine`` 167,891). The response fix adds one compare and one select on the status of the member walk, in a unit whose worst endpoint had 1,126.9 ps of slack in the earlier hierarchical run (Per unit), and neither run was repeated after it. The per-path and per-unit tables of this section are of earlier runs. The placed run and the gate-level checks below are of this flat netlist.
+The hierarchical run of the same RTL (``make synth-hier``, 16 minutes, 1.9 GB) gives 267.6 ps, inside the RMW pipeline from the registered FP flag into the first stage of the FP ALU (38 levels). It has 409,432 cells, 50,314 flops and 60,695.3 um2, of which ``u_tracker`` has 40,107 cells, ``u_recall_engine`` 26,759, ``u_combiner`` 23,059, ``u_line_buffer`` 80,481 and ``u_fill_engine`` 173,801. By path class its worst slacks are 752.1 ps from an input to an output, 472.3 ps from an input to a register, 1,087.7 ps from a register to an output and 267.6 ps between registers. The per-unit table under Per unit is of an earlier hierarchical run. The placed run under Whole block, placed is of an earlier flat netlist (386,007 cells), of the RTL before the response status fix of Design review row 31, the registered held reports of the directory, the victim choice from class flags and the kept lookup.
 
 abc maps the long paths (35 to 45 levels) from the directory and the victim stage differently from run to run. Between flat runs of nearly equal RTL their slack has moved by more than 100 ps, so the margin of one run is no bound for a small RTL change. These margins are before placement, and the placed run of the block fails on the same paths (Whole block, placed).
 
 Per unit
 --------
 
-``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. Its run, of the same RTL as the flat run, took 15 minutes and meets the clock with 279.8 ps worst setup slack at WC and no failing endpoint (413,633 cells, 50,133 flops, 60,204.5 um2). No optimization crosses a unit boundary, so its figures are below those of the flat run. A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends.
+``make synth-hier`` keeps the unit boundaries and gives the cells of each unit. The table is of an earlier run, which took 15 minutes and met the clock with 279.8 ps worst setup slack at WC and no failing endpoint (413,633 cells, 50,133 flops, 60,204.5 um2). No optimization crosses a unit boundary, so its figures are below those of the flat run. A unit's worst slack is that of its worst endpoint, so a path that starts in another unit counts for the unit where it ends.
 
 =============================  =======  ======  ==========  ================
 Unit                           Cells    Flops   Area (um2)  Worst slack (ps)
@@ -190,7 +190,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 11.9 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 302.0 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_stage`` with four 64-bit buffers lost 60.5 ps and ``zam_fill_table`` 308.9 ps. ``zam_lb_directory`` went from 331.6 ps to -9.7 ps, both on its RTL without the registered held reports (Units without a pass).
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 11.9 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 302.0 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_stage`` with four 64-bit buffers lost 60.5 ps and ``zam_fill_table`` 308.9 ps. ``zam_fill_victim`` lost 539.1 ps, and ``zam_lb_directory`` went from 328.9 ps to -9.2 ps (Units without a pass).
 
 Port paths
 ----------
@@ -343,7 +343,7 @@ The unit below has no passing layout of its shipped RTL, so ``make pnr`` on the 
      - 88,750 cells, every net routed, no DRC, setup -9.2 ps at WC, hold 83.9 ps at WC, setup 383.9 ps and hold 42.3 ps at BC. This is the second of two counted runs. The first, of the directory with the lookup mapped inside the module and the held reports unregistered, gave -9.7 ps on ``lookup_hit_o`` (88,310 cells).
      - ``lookup_line_addr_i`` to ``lookup_slot_o``, an input-to-output path of 40 % of the cycle
 
-``lb_directory`` misses on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree, 287.0 ps of the path from ``lookup_line_addr_i[12]``, and the compare, the set gating and the way pick take the rest. On the worst path one AND4x1 of the tag compare drives 11.6 fF at a slew of 188.6 ps and takes 113.3 ps, and the repair after routing left it at that size. In the block the lookup runs from the pop of the ingress chain queue through the tracker into the directory and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in ``make synth-hier``. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. A register at either end of the lookup would add a cycle to the append pipeline, and the unit has no SDC override, so the miss stands as a known issue.
+``lb_directory`` misses on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree, 287.0 ps of the path from ``lookup_line_addr_i[12]``, and the compare, the set gating and the way pick take the rest. On the worst path one AND4x1 of the tag compare drives 11.6 fF at a slew of 188.6 ps and takes 113.3 ps, and the repair after routing left it at that size. In the block the lookup runs from the pop of the ingress chain queue through the tracker into the directory and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in a hierarchical run before the lookup became a kept submodule. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. A register at either end of the lookup would add a cycle to the append pipeline, and the unit has no SDC override, so the miss stands as a known issue.
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker``, ``zam_recall_engine``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 39, 27 and 21 minutes and peaked at 14.3, 12.3, 10.2 and 9.0 GB, and those of ``fill_victim``, ``lb_directory``, ``fill_table``, ``zam_response`` and ``fill_stage_wide`` 48, 45, 47, 18 and 21 minutes at 16.4, 12.5, 9.4, 6.9 and 5.4 GB. ``fill_victim`` peaked at 16.8 GB in all, so it runs beside small units only. Its detailed route and that of the second ``lb_directory`` run were each paused for a few minutes while memory was short, and both ran to their end.
 
@@ -356,7 +356,7 @@ The resize step after global placement then buffers the block again. Without a f
 
 The script times the buffered block at WC with placement parasitics (``syn/place_report.tcl``), repairs setup with ``repair_timing`` on that database with an ideal clock (``syn/place_repair.tcl``), legalizes the placement and times it again. Each report gives the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with their units, and every failing endpoint grouped by the units of its path's start and end. The run time and peak memory of every step follow. The script fails when the flow fails, when a figure or section is missing or when setup slack at WC is negative after the repair. No clock tree is built, so hold is not checked.
 
-The run below (``make place``, NUM_CORES=8) is of the netlist of the flat run under Whole block, of the RTL one change before the response fix. It fails.
+The run below (``make place``, NUM_CORES=8) is of an earlier flat netlist (386,007 cells), of the RTL before the response status fix, the registered held reports of the directory, the victim choice from class flags and the kept lookup. It fails.
 
 ======================================  =============
 Figure                                  Value
@@ -437,13 +437,13 @@ second to 33rd cycle                  ``req_ready_o``, ``rcq_ready_o``, ``lrd0_r
 Gate-level results
 ------------------
 
-Both checks pass on the flat netlist of ``make synth`` under Whole block, of the RTL before the response status fix (386,007 cells and 49,838 flops, the 28 macros included). The memory is that of the largest process.
+Both checks pass on the flat netlist of ``make synth`` under Whole block, of the shipped RTL (382,481 cells and 49,858 flops, the 28 macros included). The memory is that of the largest process.
 
 =====================================================  ======  ==============================================================================================
 Command                                                Result  Figures
 =====================================================  ======  ==============================================================================================
-``make gate-x``                                        pass    Both resets, 14 control outputs known over 33 cycles. 1 min 49 s, 3.9 GB.
-``make gatesim``                                       pass    ``directed_int``, 240 operations in 578 cycles, no unknown output. 3 min 20 s, 3.9 GB.
+``make gate-x``                                        pass    Both resets, 14 control outputs known over 33 cycles. 1 min 10 s, 3.9 GB.
+``make gatesim``                                       pass    ``directed_int``, 240 operations in 578 cycles, no unknown output. 3 min 26 s, 3.9 GB.
 =====================================================  ======  ==============================================================================================
 
 On the netlist of the RTL before write-back staging registered its force match, ``make gatesim GATE_TEST=perf_counters`` also passed (2,816 operations with 90 recalls, 97 wakes and 22 barrier releases in 3,622 cycles, 13 min 33 s). No other top-level test has run on a netlist.
@@ -451,8 +451,7 @@ On the netlist of the RTL before write-back staging registered its force match, 
 Not run
 =======
 
-- ``make synth``, ``make synth-hier``, ``make place`` and the gate-level checks on the RTL with the response status fix. Their runs above are of the RTL one change before it.
+- ``make place`` on the netlist of the shipped RTL. Its run above is of an earlier netlist.
 - The setup repair of the placed whole block to its end (two attempts, both stopped), and any clock tree or route of the whole block.
-- Layouts of the units that Units without a pass lists as not run.
 - Gate-level checks on the netlist of ``make synth-hier``.
 - Hold and BC figures before the clock tree, which say little with an ideal clock.
