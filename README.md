@@ -119,7 +119,7 @@ The protocol models pass in `make model` (672,029 and 3,666,534 states). `make s
 
 ## Known issues
 
-- The placed run of the whole block, of the netlist of an earlier RTL (386,007 cells), fails setup at WC by 1,798.4 ps on 22,605 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time and does not end within a working session. Both attempts were stopped, the second after 18 minutes at -326.8 ps, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the recall engine into the tracker through the lookup's release correction, the line-port inputs into fill staging, the barrier's and the RMW pipeline's own paths, and the tracker into its chain and issue units. None of these has been restructured in the shipped RTL (Synthesis, section Whole block, placed).
+- The placed run of the whole block, of the netlist of an earlier RTL (386,007 cells), fails setup at WC by 1,798.4 ps on 22,605 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time, and neither of its two runs reached its end. The second was stopped after 18 minutes at -326.8 ps, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the recall engine into the tracker through the lookup's release correction, the line-port inputs into fill staging, the barrier's and the RMW pipeline's own paths, and the tracker into its chain and issue units. None of these has been restructured in the shipped RTL (Synthesis, section Whole block, placed).
 - Layout is not complete, so `make pnr` on the whole list fails. 22 of the 23 listed units pass. `lb_directory` misses setup at WC by 9.2 ps from `lookup_line_addr_i` to `lookup_slot_o`, an input-to-output path of 40 % of the cycle, after two runs (-9.7 ps on the first, to `lookup_hit_o`). 287.0 ps of the path is the buffer tree that takes each address bit to the tag compares of all 128 slots. In a hierarchical run of the block before the lookup became a kept submodule, the same path had 988.3 ps of slack. A register at either end would add a cycle to the append pipeline (Synthesis, section Units without a pass).
 - The fill engine bench's miss stream with 90 % of the bank ports misses the bench's own 0.78 floor on 8 of 30 soak seeds of `make soak-fill`, at 0.7787 to 0.7798 fills per cycle against a ceiling of 0.7805. The MSHR file picks the next waiting line round-robin over the sets, one line a set per turn, so a set that receives a line every 16 cycles builds a backlog, fills up and holds the append stage while MSHRs stand idle. Moving the set pointer on only when the winning set has no other waiting line removes the loss on those seeds, but it lowers the top-level miss stream from 0.774 to 0.765, so no change is in the shipped RTL. The CI seeds pass, and the top-level miss stream meets its 0.75 target at 0.774 (Verification, section Third soak).
 - abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 333.4 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
