@@ -149,7 +149,7 @@ Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`
 CI run time
 ===========
 
-``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away. That run was of an earlier tree with 79 top-level tests, 32 mutant rows and no reset copies, and it has not been repeated on the shipped tree, which has 82 top-level tests and 34 rows. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 6 minutes 45 seconds of wall time, beside the two whole-block syntheses of Synthesis, section Whole block.
+``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away. That run was of an earlier tree with 79 top-level tests, 32 mutant rows and no reset copies, and it has not been repeated on the shipped tree, which has 82 top-level tests and 34 rows. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 6 minutes 21 seconds of wall time, with nothing else running.
 
 .. code-block:: none
 
