@@ -104,7 +104,6 @@ module zam_fill_victim
   logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way_unwatched;
   logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way_any;
   logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way;
-  logic      [CANDIDATES-1:0][ZAM_WAY_W-1:0] way_empty;
   logic      [CANDIDATES-1:0]                snapshot_match;
   logic      [CANDIDATES-1:0]                way_found;
   choice_t   [CANDIDATES-1:0]                choice;
@@ -219,14 +218,11 @@ module zam_fill_victim
     //
     // A picked way is invalid exactly when the class of invalid ways has a
     // candidate, so the valid bit and the grant come from the class flags
-    // and not through the walk. With no candidate the walk follows the tree
-    // alone, and that way's bit is read from the snapshot.
-    assign way_empty[candidate] = plru_walk(snap_q[candidate].plru, '0);
+    // and not through the walk. The valid bit is used only with a grant.
     assign snapshot_match[candidate] = snap_valid_q[candidate]
         && (snap_q[candidate].set == req_set);
     assign choice[candidate].slot = {snap_q[candidate].set, way[candidate]};
-    assign choice[candidate].victim_valid = way_found[candidate] ? !has_invalid[candidate]
-        : !snap_q[candidate].invalid[way_empty[candidate]];
+    assign choice[candidate].victim_valid = !has_invalid[candidate];
     assign choice[candidate].victim_line_addr = {
       snap_q[candidate].tag[way[candidate]], snap_q[candidate].set
     };
