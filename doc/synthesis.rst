@@ -206,18 +206,18 @@ abc is given the clock period but not the port delays, so it maps a path from an
 
 Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, 4,872 for the pending-write-back table with its submodules flattened, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and no make target runs them.
 
-The victim choice was restructured for the placed run of the block, whose largest group of failing endpoints (5,003) ran from the victim snapshot through the directory allocation into the directory's poison bits and tags (Whole block, placed). ``zam_fill_victim`` now walks each preference class on its own and lets the class flags pick the way, and every node of the walk decides its turn from the candidates below it. The picked way is invalid exactly when the class of invalid ways has a candidate, so the grant and ``victim_valid_o`` come from the class flags and not through the walk. The figures below are of unit runs before and after, with the levels from ``synth_report.txt`` and, for ``grant_o``, from a timing query on the same netlist.
+The victim choice was restructured for the placed run of the block, whose largest group of failing endpoints (5,003) ran from the victim snapshot through the directory allocation into the directory's poison bits and tags (Whole block, placed). ``zam_fill_victim`` walks each preference class on its own and lets the class flags pick the way, and every node of the walk decides its turn from the candidates below it. The picked way is invalid exactly when the class of invalid ways has a candidate, so the grant and ``victim_valid_o`` come from the class flags and not through the walk. The valid bit is read only with a grant, so it is taken from the class flags alone, also when no way is free. The figures below are of the unit run before the restructure, with the levels from ``synth_report.txt``, and of the unit run of the shipped RTL (``syn/synth.sh``, 31,275 cells), each from the snapshot flops by a timing query on its netlist.
 
 ==========================================  ==================  ==================
-Path from the snapshot flops                Before              After
+Path from the snapshot flops                Before              Shipped
 ==========================================  ==================  ==================
-``grant_o``                                 16 levels, 682.7    6 levels, 1,131.6
-``slot_o``                                  14 levels, 761.4    11 levels, 899.4
-``victim_valid_o``                          17 levels, 679.9    11 levels, 974.7
-``victim_line_addr_o``                      17 levels, 679.1    15 levels, 780.0
+``grant_o``                                 16 levels, 682.7    1,113.3
+``slot_o``                                  14 levels, 761.4    891.5
+``victim_valid_o``                          17 levels, 679.9    1,154.1
+``victim_line_addr_o``                      17 levels, 679.1    746.1
 ==========================================  ==================  ==================
 
-Slacks are in ps. The unit grew from 28,282 to 31,479 cells. The change was proven equal to its previous form as above (1,705 cells).
+Slacks are in ps. The restructure itself was proven equal to the form before it as above (1,705 cells). The valid bit from the class flags alone differs from that form only in cycles without a grant.
 
 The combiner's sign extension moved into the package (``zam_sign_extend``), which a proof of the same form gives as 12,896 cells with the register files as black boxes.
 
