@@ -172,7 +172,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 ``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
 ``zam_lb_directory``                    30,688  328.9        328.9        1,116.1      934.0        1,687.5
-``zam_fill_victim``                     31,479  608.3        608.3        791.1        780.0        1,473.1
+``zam_fill_victim``                     31,275  597.2        597.2        731.7        746.1        1,423.3
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
 ``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
