@@ -392,11 +392,29 @@ module zam_recall_engine
     write_q <= write_entry;
   end
 
-  // The slot leaves with the handoff, because the line then sits in the
-  // pending-write-back table and in write-back staging.
-  assign residency.release_valid  = handoff;
-  assign residency.release_slot   = write_slot;
-  assign residency.release_refill = slot_busy_i[write_slot];
+  // RELEASE
+  // The slot is released in the cycle after the handoff, from flops, so the
+  // write pick stays off the tracker's lookup correction and release clash.
+  // The refill is decided in that cycle, when an op that hit the slot in the
+  // handoff cycle has reached A3 and counts in slot_busy_i.
+  logic      release_valid_q;
+  zam_slot_t release_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= handoff;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_slot_q <= write_slot;
+  end
+
+  assign residency.release_valid  = rst_ni && release_valid_q;
+  assign residency.release_slot   = release_slot_q;
+  assign residency.release_refill = slot_busy_i[release_slot_q];
 
   // RESPONSE
   logic                             rcs_valid_q;

@@ -160,6 +160,30 @@ module zam_recall_fv
     end
   end
 
+  // RELEASE
+  // The slot of a write-back handoff is released in the next cycle, with the
+  // refill taken from the busy bit of that cycle.
+  logic      handoff_q;
+  zam_slot_t handoff_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      handoff_q <= 1'b0;
+    end else begin
+      handoff_q <= recall_wb_valid && recall_wb_ready;
+    end
+    handoff_slot_q <= u_dut.write_slot;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_release_after_handoff :
+      assert (residency.release_valid == handoff_q
+          && (!residency.release_valid || (residency.release_slot == handoff_slot_q
+          && residency.release_refill == slot_busy[residency.release_slot])));
+    end
+  end
+
   // INDUCTION HELPERS
   // An entry that holds the line belongs to the open recall, a queued
   // answer matches its entry, and ready tracks the free entries.

@@ -33,6 +33,7 @@ module zam_recall_engine_chk
     input zam_slot_t                   drain_slot,
     input logic                        release_valid,
     input zam_slot_t                   release_slot,
+    input logic                        release_refill,
     input logic      [ZAM_RECALLS-1:0] force_valid,
     input zam_slot_t [ZAM_RECALLS-1:0] force_slot,
     input logic                        alloc_valid_i,
@@ -334,10 +335,32 @@ module zam_recall_engine_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drain_valid |-> recall_block_q[drain_slot]);
 
-  a_release_with_write_back :
+  // The release comes from flops one cycle after the handoff, and its refill
+  // follows the tracker's busy bit of that later cycle.
+  logic      handoff;
+  logic      handoff_q;
+  zam_slot_t handoff_slot_q;
+
+  assign handoff = recall_wb_valid_o && recall_wb_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      handoff_q <= 1'b0;
+    end else begin
+      handoff_q <= handoff;
+    end
+    handoff_slot_q <= write_slot;
+  end
+
+  a_release_after_handoff :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid |-> recall_wb_valid_o && recall_wb_ready_i && release_slot == write_slot
-      && state[release_slot] == ZAM_SLOT_DRAINING);
+      release_valid == handoff_q
+      && (!release_valid || (release_slot == handoff_slot_q
+                             && release_refill == slot_busy_i[release_slot])));
+
+  a_release_of_drained_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid |-> state[release_slot] == ZAM_SLOT_DRAINING);
 
   a_write_back_of_drained_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -406,6 +429,7 @@ bind zam_recall_engine zam_recall_engine_chk u_zam_recall_engine_chk (
     .drain_slot           (residency.drain_slot),
     .release_valid        (residency.release_valid),
     .release_slot         (residency.release_slot),
+    .release_refill       (residency.release_refill),
     .force_valid          (residency.force_valid),
     .force_slot           (residency.force_slot),
     .alloc_valid_i        (alloc_valid_i),

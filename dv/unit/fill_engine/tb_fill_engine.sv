@@ -1741,9 +1741,9 @@ module tb_fill_engine #(
   // DRAIN RELEASE WITHOUT REFILL
   // Way X of a full set is recalled while a miss on the set holds in A2 and
   // every other way is busy. The recall drains X and hands its write-back
-  // over with no chain left, which releases X in that cycle r, so the
-  // directory shows X invalid from r + 1. The recall entry stays valid until
-  // well after the offer. X must be granted in r + 2 and in no cycle before.
+  // over in cycle r with no chain left. It releases X in r + 1, so the
+  // directory shows X invalid from r + 2. The recall entry stays valid until
+  // well after the offer. X must be granted in r + 3 and in no cycle before.
   task automatic drain_release_case();
     int set;
     int way;
@@ -1784,18 +1784,21 @@ module tb_fill_engine #(
     end
     check(release_cycle >= 0, "drain release: recall write-back not taken");
 
-    // release without refill, the entry waits for its acknowledge
-    slot_state[slot] = ZAM_SLOT_INVALID;
-    resident.delete(recalled_line);
+    // release without refill in r + 1, the entry waits for its acknowledge
     recalls[0].state = RC_BLOCK_ONLY;
     recalls[0].countdown = 100;
     run(1);
     check(request_valid && !victim_if.grant, $sformatf(
-          "drain release: grant in r + 1 after a release in cycle %0d", release_cycle));
+          "drain release: grant in r + 1 after a handoff in cycle %0d", release_cycle));
+    slot_state[slot] = ZAM_SLOT_INVALID;
+    resident.delete(recalled_line);
+    run(1);
+    check(request_valid && !victim_if.grant, $sformatf(
+          "drain release: grant in r + 2 after a handoff in cycle %0d", release_cycle));
     run(1);
     check(!request_valid && victim_if.grant && victim_if.slot == zam_slot_t'(slot)
           && !victim_if.victim_valid, $sformatf(
-          "drain release: slot %0d not granted as invalid in r + 2 after a release in cycle %0d",
+          "drain release: slot %0d not granted as invalid in r + 3 after a handoff in cycle %0d",
           slot, release_cycle));
     check(block_valid[0] && block_addr[0] == recalled_line,
           "drain release: recall entry gone before the offer");

@@ -133,6 +133,7 @@ module tb_recall;
 
   // KNOBS
   int p_append = 30;  // new op per cycle
+  int p_handoff_append = 0;  // new op on the handed off line in the handoff cycle
   int p_alloc = 40;  // a miss tries victim choice
   int p_issue = 90;
   int p_read_ready = 60;
@@ -219,6 +220,9 @@ module tb_recall;
   bit trace;
   bit offer;  // recall offered on rcq, applied at the next drive
   line_t offer_addr;
+  bit release_due;  // handoff in the last cycle, its release due now
+  int release_due_slot;
+  bit release_due_empty;  // the slot had no chain at the handoff
 
   // STATISTICS AND RESULT
   int errors;
@@ -227,6 +231,8 @@ module tb_recall;
   int held_recalls;
   int drains;
   int refills;
+  int late_refills;  // chain empty at the handoff, refilled by an op of that cycle
+  int release_handoffs;  // handoff in the cycle of the previous handoff's release
   int races;
   int either_cases;
   int ack_at_accept;
@@ -344,6 +350,7 @@ module tb_recall;
     fills_out = 0;
     offer = 1'b0;
     alloc_valid = 1'b0;
+    release_due = 1'b0;
   endtask
 
   // INPUTS OF ONE CYCLE
@@ -541,8 +548,31 @@ module tb_recall;
       injected[drain_slot] = '0;
     end
 
-    // write-back handoff and release
-    if (release_now != handoff) fail("release without write-back handoff, or the reverse");
+    // release, one cycle after the handoff
+    if (release_now != release_due) fail("release not in the cycle after a write-back handoff");
+    if (release_now && release_due) begin
+      int slot = release_due_slot;
+      if (release_slot != slot) fail("release of another slot than the one handed off");
+      else if (st[slot] != T_DRAINING) fail($sformatf("release of slot %0d that is not drained", slot));
+      else begin
+        if (residency.release_refill != busy(slot))
+          fail("release refill does not follow the busy slot in the release cycle");
+        if (busy(slot)) begin
+          st[slot] = T_NEED;
+          refills++;
+          if (release_due_empty) late_refills++;
+        end else begin
+          st[slot] = T_INVALID;
+        end
+        pz[slot] = '0;
+        passed[slot] = 1'b0;
+        owed[slot] = 1'b0;
+      end
+    end
+    release_due = 1'b0;
+
+    // write-back handoff
+    if (handoff && release_now) release_handoffs++;
     if (handoff) begin
       int slot = slot_of(wb_line);
       data_t expected;
@@ -557,10 +587,7 @@ module tb_recall;
         if (wb_poison != poison)
           fail($sformatf(
                "poison %b on the write-back of line %h, expected %b", wb_poison, wb_line, poison));
-        if (release_slot != slot) fail("release of another slot");
-        if (residency.release_refill != (chain[slot] > 0))
-          fail("release refill does not follow the chain");
-        if (recall_block[slot] == 1'b0) fail("released slot was not blocked");
+        if (recall_block[slot] == 1'b0) fail("handed off slot was not blocked");
         if (!rec.exists(wb_line)) fail("write-back of a line without a recall");
         else begin
           rec[wb_line].wbs++;
@@ -572,15 +599,10 @@ module tb_recall;
         llc[wb_line] = wb_data;
         table_add(wb_line, 1'b0, cyc + ack_min + below(ack_span));
         cur.delete(wb_line);
-        if (chain[slot] > 0) begin
-          st[slot] = T_NEED;
-          refills++;
-        end else begin
-          st[slot] = T_INVALID;
-        end
-        pz[slot] = '0;
-        passed[slot] = 1'b0;
-        owed[slot] = 1'b0;
+        release_due = 1'b1;
+        release_due_slot = slot;
+        release_due_empty = !busy(slot);
+        if (p_handoff_append > 0 && chance(p_handoff_append)) chain[slot]++;
         wb_busy = wb_busy_cycles;
       end
     end else if (wb_busy > 0) begin
@@ -849,8 +871,10 @@ module tb_recall;
     p_alloc  = 30;
     p_recall = 10;
     p_absent = 20;
+    p_handoff_append = 20;
     run(4000);
     require(answered_np > 0 && held_recalls > 0 && refills > 0, "held, absent and refilled lines");
+    require(late_refills > 0, "refill by an op that arrived in the handoff cycle");
     require(poisoned_wbs > 0, "poisoned write-back");
   endtask
 
@@ -902,7 +926,9 @@ module tb_recall;
     p_recall = 60;
     p_rcs_ready = 5;
     p_wb_ready = 30;
+    wb_busy_cycles = 0;
     run(4000);
+    require(release_handoffs > 0, "handoff in the release cycle of the one before");
     require(rcq_stalls > 0, "recall held back with every entry in use");
   endtask
 
@@ -981,6 +1007,8 @@ module tb_recall;
     held_recalls = 0;
     drains = 0;
     refills = 0;
+    late_refills = 0;
+    release_handoffs = 0;
     races = 0;
     either_cases = 0;
     ack_at_accept = 0;
@@ -1015,7 +1043,9 @@ module tb_recall;
         answered_wb, answered_np, held_recalls, drains, refills, races, either_cases);
     $display("cases: %0d acknowledges at acceptance, %0d after the last beat, %0d stalled cycles,",
              ack_at_accept, after_beat, rcq_stalls, " %0d forced slots", forced_slots);
-    $display("cases: %0d poisoned write-backs, %0d resets", poisoned_wbs, resets);
+    $display("cases: %0d poisoned write-backs, %0d resets, %0d refills by an op of the handoff cycle,",
+             poisoned_wbs, resets, late_refills, " %0d handoffs in a release cycle",
+             release_handoffs);
     if (latency_count > 0)
       $display(
           "handoff latency: max %0d, mean %0d over %0d held recalls",
