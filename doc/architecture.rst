@@ -120,6 +120,8 @@ An op in A2 holds in two cases, and it is evaluated again in every cycle that it
 
 The op in A3 counts as a chain of its slot in the tracker's busy vector (``slot_busy``) until it has linked. A recall that releases the slot in that cycle therefore releases it with a refill, and the op links into a slot that goes back to need-fill. The victim choice skips the slot, and the free mark of a retiring pass is not raised for it. An op that hits in A2 the slot that the op in A3 links to (two ops on one line in consecutive cycles) needs no extra rule. It reaches A3 one cycle later, when the first op is in the chain and its open group is in the combiner.
 
+A recall releases its slot from flops one cycle after the handoff of its write-back (see Recall), so the release correction in A1 and the hold in A2 start at registers. An op that hits the slot in A2 in the handoff cycle is not held, because the release is not visible yet. It reaches A3 in the release cycle, counts in ``slot_busy`` and turns the release into a refill. An op that hits the slot in A2 in the release cycle is held as above when there is no refill.
+
 The chain queue is popped when A2 is empty or moves its op to A3 in that cycle, so back-to-back ops move through at one per cycle and MSHR reuse is not lengthened. A3 adds one cycle to the latency of every op but none to its throughput. A recall accepted while an op sits in A1 or A2 reaches it through victim choice in A2, which masks recalls accepted up to its snapshot cycle (see Victim stage), and through the release rules above. A recall of a line that an op has already hit only blocks issue, and the op stays in the chain like any other.
 
 The victim interface is driven from the A2 flops. In every cycle the tracker also names the two sets that the next request can be in, together with ``advance``, and the fill engine registers the way state of both (see Victim stage). Both sets come from flops. The snapshot registers wait for the grant only to fold the granted way into its blocked bit, through one slot compare per way, which ends at the snapshot flops and not on any path out of the fill engine.
@@ -257,6 +259,8 @@ Slot states are invalid, need-fill, filling, valid and draining. An MSHR is free
 
 The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. The pending-write-back table keeps the address of every line from victim choice or recall readout until its acknowledge. No ReadUnique goes out for a line in the table, nor for a line with a recall between acceptance and response. Write-back staging copies a victim's address from the table when it takes the readout, and the bank reads of that readout carry it for the ECC error log.
 
+In the cycle between a recall's write-back handoff and its release (see Recall), the line is already in the pending-write-back table and in write-back staging, while the slot still shows draining. Nothing issues on the slot, because its valid copy was cleared at the drain, and victim choice still skips it.
+
 Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. The slot of a last beat is read from the MSHR file by the lane tag, late in the cycle, so the directory registers the held report before it decodes the slot and writes the beat poison bits one cycle after the last beat. Nothing reads them earlier, because the slot is filling and not offered to victim choice until it is valid, and fill staging reports it ready three cycles after the last beat at the earliest. The line buffer checker asserts that no slot is reported ready in the cycle of its last beat or the next one.
 
 A fill with a poisoned beat is logged once, with the first word of its first poisoned beat, one cycle after its last beat at the earliest. Both fill lanes can deliver a last beat in one cycle while the error log takes one error per cycle, so ``zam_fill_poison`` queues the reports in arrival order, lane 0 ahead of lane 1. The queue is two FIFO banks that are written and read in turn, which lets two reports enter in one cycle. A fill takes two beats on one lane and at most 32 are outstanding, so last beats outrun one per cycle by at most 16, and at most 16 reports wait at the end of a cycle. Each bank holds nine, one more than half of that bound, because with 15 waiting the bank being read holds eight and can take the second of two new reports in the cycle it is popped, and the FIFO refuses a push while full even when it is popped. The fill engine checker asserts the bound of 16, and the checker of ``zam_fill_poison`` asserts that no report meets a full bank and that every poisoned fill is logged once, in order.
@@ -302,7 +306,7 @@ The snapshot shows the state at the start of the snapshot cycle. The events of t
 
 No other event makes an idle way busy within one cycle. Issue and passes need a chain, a first pass is owed only on a slot that is filling, a drain starts at the earliest two cycles after its recall is accepted, and a refill returns a slot that still has a chain. The watched bit and the pLRU bits are taken as they were in the snapshot cycle, because they only rank the candidates.
 
-A drain release is not applied as a correction. When the recall hands its write-back over and releases the way without a refill in cycle r (``release_valid``), the snapshot of r still shows the way draining, and the directory shows it invalid from r + 1. The way is therefore first offered in cycle r + 2, while its recall entry still waits for the acknowledge and the response. This is one cycle later than a way whose last pass retires. A release with a refill returns the way to need-fill and keeps it busy. The fill engine unit test releases a way of a full set while a miss on the set waits in A2, and checks that the way is granted in r + 2 and in no cycle before.
+A drain release is not applied as a correction. When the recall hands its write-back over in cycle r, it releases the way in r + 1 (``release_valid``). Without a refill, the snapshot of r + 1 still shows the way draining, and the directory shows it invalid from r + 2. The way is therefore first offered in cycle r + 3, while its recall entry still waits for the acknowledge and the response. Counted from the release, this is one cycle later than a way whose last pass retires. A release with a refill returns the way to need-fill and keeps it busy. The fill engine unit test releases a way of a full set while a miss on the set waits in A2, and checks that the way is granted in r + 3 and in no cycle before.
 
 A held op is evaluated again in every cycle. While A2 holds, ``look_hold_set`` names the same set, so each choice runs on a snapshot one cycle old with the same corrections.
 
@@ -330,9 +334,11 @@ Between the grant and the readout the slot holds the new line. No pass reaches t
 Recall
 ------
 
-The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. Victim choice skips the way from the cycle after the recall's acceptance until the recall has drained it and released it without a refill, and the released way is offered again as an invalid way in the cycle given in Victim stage. A choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage), and the model orders it the same way. Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The readout decides on a refill from the ops already linked to the slot and the op in A3. When it releases the slot without a refill, an op that hit the slot and sits in A2 does not move on, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty or an op in A3 links to the slot, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. Line ownership model check lists all of them (section Decisions for the specification) with their counterexamples (section Counterexamples and directed tests).
+The protocol model (``make model``) fixed the internal rules that the recall path needs. The recall lookup checks the pending-write-back table first, then the slots, and otherwise answers at once. Victim choice skips the way from the cycle after the recall's acceptance until the recall has drained it and released it without a refill, and the released way is offered again as an invalid way in the cycle given in Victim stage. A choice in the acceptance cycle counts as an eviction ahead of the recall (see Victim stage), and the model orders it the same way. Otherwise the recall drains the line itself, and its watchers are woken with reason RECALL. The slot is released one cycle after the handoff of the write-back, from the flops ``release_valid_q`` and ``release_slot_q``, and the refill is decided in that release cycle from the tracker's busy bit of the slot. The bit covers the ops already linked to the slot and the op in A3, so an op that hits the slot in A2 in the handoff cycle links and makes the release a refill. When the slot is released without a refill, an op that hit the slot and sits in A2 in the release cycle does not move on, loses its hit and takes a new slot in the next cycle (see Append). When the chain is not empty or an op in A3 links to the slot, the slot returns to need-fill and every linked op stays in it. Victims may take at most 28 of the 32 table entries, so every recall entry can place its write-back without waiting. Line ownership model check lists all of them (section Decisions for the specification) with their counterexamples (section Counterexamples and directed tests).
 
 A recall of a held line blocks issue for the slot unless its first pass is owed, waits for the passes in flight to leave the write stage, reads all eight banks in one bubble cycle, writes the line back from its own staging with priority on the write lanes, and answers after the acknowledge. A remaining chain goes back to need-fill and reacquires after the response.
+
+The entry moves on to wait for the acknowledge at the handoff, and the block on the slot ends there, so the registered release delays neither the write-back nor the answer. One handoff is taken per cycle, so a handoff in the release cycle of another loads the flops again. A reset clears ``release_valid_q``. The recall engine checker asserts that every release comes exactly one cycle after a handoff, names the slot of that handoff, and carries a refill equal to the tracker's busy bit of the slot in the release cycle.
 
 Forced write-through
 --------------------
