@@ -107,6 +107,23 @@ A1 looks the line up in the directory and registers the op together with the hit
 - An allocation of the hit slot for another line turns the result into a miss.
 - A release of the hit slot without refill turns the result into a miss. A release with refill leaves the hit, because the slot goes back to need-fill with the same line.
 
+The lookup starts at a register of the directory and not at its port. The head of the chain queue is a register of its own in ingress, after a FIFO of three entries, so the head address of the next cycle is known in the cycle before. It depends on the push and the pop of that cycle. Ingress drives it as ``chain.line_addr_next``, the tracker passes it on as ``dir.lookup_line_addr_next``, and the directory registers it in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Unit
+     - Loaded from
+   * - ``chain_head_q``
+     - ingress
+     - the FIFO head, or the push when the FIFO is empty, whenever the head is empty or popped
+   * - ``lookup_line_addr_q``
+     - directory
+     - ``lookup_addr_next_i`` in every cycle
+
+The copy therefore holds the head address whenever the head is valid, and A1 in cycle t looks up the head of cycle t as before. No cycle is added to the append stage, and the queue still holds four requests with one cycle from push to head. The path from the queue through the tracker ends at the copy, and the tag compares run from the copy into the tracker's A1 correction and ``second_hit_q``. The copy needs no reset, because the queue is empty after reset and the first push loads the copy in the cycle before the head becomes valid. The copy and the head register both carry ``(* keep *)``, because they hold the same address and Yosys merges equal flops. The line buffer checker asserts that the copy equals ``chain.req.line_addr`` whenever the head is valid, and the ingress checker asserts that the head address is the one named for it in the cycle before.
+
 A2 works only from its own flops and the registered state of the other units. On a miss it asks the fill engine for a victim way in the line's set. The fill engine picks by pseudo-LRU among ways that are not busy, preferring invalid ways and then unwatched ones, and commits the choice in the same cycle: the new line is installed as need-fill, its ReadUnique is queued, and a valid victim's address enters the pending-write-back table with its readout queued. A way is busy while it has a chain, a pass in flight, a fill, a readout, a recall or a first pass owed. The allocation is written into the directory state at the end of the cycle, so a miss on the same set in the next cycle finds the way blocked in its snapshot (see Victim stage) and picks another.
 
 An op leaves A2 when it has a hit that is not released or when it is granted a way. A3 registers the op, its hit bit and the slot it links to, so the victim choice ends at flops in the tracker and does not reach the chain or the combiner. We split the stage this way because the path from the snapshot through the grant, the link and the merge decision into the chain crossed three units in one cycle.

@@ -2,10 +2,15 @@
 interface zam_dir_if
   import zam_pkg::*;
 ();
-  // lookup in the append stage, combinational
-  zam_line_addr_t                  lookup_line_addr;
+  // lookup in the append stage, from the directory's copy of the head address
+  zam_line_addr_t                  lookup_line_addr_next;  // head address of the next cycle
   logic                            lookup_hit;
   zam_slot_t                       lookup_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the line buffer checker reads the head, to compare the copy with it.
+  logic                            lookup_valid;
+  zam_line_addr_t                  lookup_line_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // allocation of a need-fill slot after victim choice
   logic                            alloc_valid;
@@ -23,9 +28,11 @@ interface zam_dir_if
   logic [ZAM_SETS-1:0][ZAM_PLRU_W-1:0]             plru;
 
   modport tracker(
-      output lookup_line_addr,
+      output lookup_line_addr_next,
       input lookup_hit,
       input lookup_slot,
+      output lookup_valid,
+      output lookup_line_addr,
       output alloc_valid,
       output alloc_slot,
       output alloc_line_addr,
@@ -35,9 +42,11 @@ interface zam_dir_if
   );
 
   modport directory(
-      input lookup_line_addr,
+      input lookup_line_addr_next,
       output lookup_hit,
       output lookup_slot,
+      input lookup_valid,
+      input lookup_line_addr,
       input alloc_valid,
       input alloc_slot,
       input alloc_line_addr,

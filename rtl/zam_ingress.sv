@@ -75,6 +75,15 @@ module zam_ingress
   logic                                illegal_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                chain_pop;
+  logic                                chain_queue_push;
+  logic                                chain_queue_ready;
+  logic                                chain_queue_valid;
+  zam_chain_req_t                      chain_queue_req;
+  logic                                chain_head_valid_q;
+  zam_chain_req_t                      chain_head_q;
+  logic                                chain_head_load;
+  logic                                chain_bypass;
+  zam_chain_req_t                      chain_head_next;
   logic                                bar_pop;
   logic                                illegal_pop;
   zam_entry_t                          illegal_entry;
@@ -257,16 +266,16 @@ module zam_ingress
   // Queue counts are unused because the skid credit tracks occupancy.
   zam_fifo #(
       .WIDTH($bits(zam_chain_req_t)),
-      .DEPTH(SKID_DEPTH)
+      .DEPTH(SKID_DEPTH - 1)
   ) u_chain_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(chain_push),
-      .push_ready_o(chain_push_ready),
+      .push_valid_i(chain_queue_push),
+      .push_ready_o(chain_queue_ready),
       .push_data_i (chain_req),
-      .pop_valid_o (chain.valid),
-      .pop_ready_i (chain.ready),
-      .pop_data_o  (chain.req),
+      .pop_valid_o (chain_queue_valid),
+      .pop_ready_i (chain_head_load),
+      .pop_data_o  (chain_queue_req),
       .count_o     ()
   );
 
@@ -302,11 +311,43 @@ module zam_ingress
 
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign illegal.rsp = '{entry: illegal_entry, status: ZAM_ST_ILLEGAL, data: '0};
+  assign illegal.rsp      = '{entry: illegal_entry, status: ZAM_ST_ILLEGAL, data: '0};
 
-  assign chain_pop   = chain.valid & chain.ready;
-  assign bar_pop     = bar.valid & bar.ready;
-  assign illegal_pop = illegal.valid & illegal.ready;
+  assign chain_pop        = chain.valid & chain.ready;
+  assign bar_pop          = bar.valid & bar.ready;
+  assign illegal_pop      = illegal.valid & illegal.ready;
+
+  // CHAIN HEAD
+  // The head of the chain queue is a register after the FIFO, so its address
+  // of the next cycle is known in this one and the directory can register a
+  // copy for the lookup. A push goes straight to the head when the FIFO is
+  // empty, which keeps one cycle from push to head and SKID_DEPTH in all.
+  assign chain_head_load  = !chain_head_valid_q || chain_pop;
+  assign chain_bypass     = chain_head_load && !chain_queue_valid;
+  assign chain_queue_push = chain_push && !chain_bypass;
+  assign chain_push_ready = chain_bypass || chain_queue_ready;
+  assign chain_head_next  = chain_queue_valid ? chain_queue_req : chain_req;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      chain_head_valid_q <= 1'b0;
+    end else if (chain_head_load) begin
+      chain_head_valid_q <= chain_queue_valid || chain_push;
+    end
+  end
+
+  // The directory keeps its own copy of the head address, which Yosys would
+  // merge with this register.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    if (chain_head_load) begin
+      chain_head_q <= chain_head_next;
+    end
+  end
+
+  assign chain.valid = rst_ni & chain_head_valid_q;
+  assign chain.req = chain_head_q;
+  assign chain.line_addr_next = chain_head_load ? chain_head_next.line_addr : chain_head_q.line_addr;
 
   // SKID CREDIT
   // Pending counts the captured request and everything queued. A request

@@ -6,7 +6,7 @@ module zam_lb_directory
     input logic rst_ni,
 
     // LOOKUP
-    input  zam_line_addr_t lookup_line_addr_i,
+    input  zam_line_addr_t lookup_addr_next_i,  // head address of the next cycle
     output logic           lookup_hit_o,
     output zam_slot_t      lookup_slot_o,
 
@@ -73,9 +73,19 @@ module zam_lb_directory
   endfunction
 
   // LOOKUP
-  logic [ZAM_SLOTS-1:0] slot_live;
-  logic [ZAM_SLOTS-1:0] slot_used;
-  logic [ZAM_WAY_W-1:0] hit_way;
+  zam_line_addr_t                 lookup_line_addr_q;
+  logic           [ZAM_SLOTS-1:0] slot_live;
+  logic           [ZAM_SLOTS-1:0] slot_used;
+  logic           [ZAM_WAY_W-1:0] hit_way;
+
+  // The lookup starts at this copy of the head address of the ingress chain
+  // queue, not at the port. It needs no reset, because the first push after
+  // reset loads it in the cycle before the head becomes valid. The copy and
+  // the head register in ingress are both kept, or Yosys merges them.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    lookup_line_addr_q <= lookup_addr_next_i;
+  end
 
   for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_slot
     assign slot_live[slot] = state_q[slot] inside {ZAM_SLOT_NEED_FILL, ZAM_SLOT_FILLING,
@@ -88,12 +98,12 @@ module zam_lb_directory
   zam_lb_lookup u_lookup (
       .tag_i      (tag_q),
       .live_i     (slot_live),
-      .line_addr_i(lookup_line_addr_i),
+      .line_addr_i(lookup_line_addr_q),
       .hit_o      (lookup_hit_o),
       .way_o      (hit_way)
   );
 
-  assign lookup_slot_o = {zam_set_of(lookup_line_addr_i), hit_way};
+  assign lookup_slot_o = {zam_set_of(lookup_line_addr_q), hit_way};
 
   // EVICTION
   // The occupied bit has its own set and way decodes, apart from the write

@@ -34,7 +34,7 @@ module zam_line_buffer
   zam_lb_directory u_directory (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni[ZAM_LB_RESET_DIRECTORY]),
-      .lookup_line_addr_i  (dir.lookup_line_addr),
+      .lookup_addr_next_i  (dir.lookup_line_addr_next),
       .lookup_hit_o        (dir.lookup_hit),
       .lookup_slot_o       (dir.lookup_slot),
       .alloc_valid_i       (dir.alloc_valid),

@@ -78,6 +78,8 @@ module zam_tracker
   logic                         first_hit;
   zam_slot_t                    first_slot;
 
+  assign dir.lookup_line_addr_next = chain.line_addr_next;
+  assign dir.lookup_valid = chain.valid;
   assign dir.lookup_line_addr = chain.req.line_addr;
 
   assign lookup_taken = dir.alloc_valid && (dir.alloc_slot == dir.lookup_slot);

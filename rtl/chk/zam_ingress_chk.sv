@@ -28,6 +28,9 @@ module zam_ingress_chk
     input logic            chain_valid,
     input logic            chain_ready,
     input zam_chain_req_t  chain_req,
+    input zam_line_addr_t  chain_line_addr_next,
+    input logic            chain_head_valid_q,
+    input logic            chain_queue_valid,
     input logic            bar_valid,
     input logic            bar_ready,
     input zam_bar_req_t    bar_req,
@@ -96,6 +99,20 @@ module zam_ingress_chk
 
   a_illegal_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_push |-> illegal_push_ready);
+
+  // CHAIN HEAD
+  a_chain_head_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !chain_head_valid_q |-> !chain_queue_valid);
+
+  zam_line_addr_t line_addr_next_q;
+
+  always_ff @(posedge clk_i) begin
+    line_addr_next_q <= chain_line_addr_next;
+  end
+
+  a_chain_next_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chain_valid |-> chain_req.line_addr == line_addr_next_q);
 
   // DISPATCHED ENTRIES
   a_chain_entry_allocated :
@@ -167,32 +184,35 @@ endmodule
 bind zam_ingress zam_ingress_chk #(
     .SKID_DEPTH(SKID_DEPTH)
 ) u_zam_ingress_chk (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .req_ready_o       (req_ready_o),
-    .ready_q           (ready_q),
-    .accept            (accept),
-    .free_q            (free_q),
-    .next_entry_q      (next_entry_q),
-    .next_valid_q      (next_valid_q),
-    .used_q            (used_q),
-    .pending_q         (pending_q),
-    .capture_valid_q   (capture_valid_q),
-    .chain_push        (chain_push),
-    .chain_push_ready  (chain_push_ready),
-    .bar_push          (bar_push),
-    .bar_push_ready    (bar_push_ready),
-    .illegal_push      (illegal_push),
-    .illegal_push_ready(illegal_push_ready),
-    .chain_valid       (chain.valid),
-    .chain_ready       (chain.ready),
-    .chain_req         (chain.req),
-    .bar_valid         (bar.valid),
-    .bar_ready         (bar.ready),
-    .bar_req           (bar.req),
-    .illegal_valid     (illegal.valid),
-    .illegal_ready     (illegal.ready),
-    .illegal_rsp       (illegal.rsp),
-    .free_valid        (free.valid),
-    .free_entry        (free.entry)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .req_ready_o         (req_ready_o),
+    .ready_q             (ready_q),
+    .accept              (accept),
+    .free_q              (free_q),
+    .next_entry_q        (next_entry_q),
+    .next_valid_q        (next_valid_q),
+    .used_q              (used_q),
+    .pending_q           (pending_q),
+    .capture_valid_q     (capture_valid_q),
+    .chain_push          (chain_push),
+    .chain_push_ready    (chain_push_ready),
+    .bar_push            (bar_push),
+    .bar_push_ready      (bar_push_ready),
+    .illegal_push        (illegal_push),
+    .illegal_push_ready  (illegal_push_ready),
+    .chain_valid         (chain.valid),
+    .chain_ready         (chain.ready),
+    .chain_req           (chain.req),
+    .chain_line_addr_next(chain.line_addr_next),
+    .chain_head_valid_q  (chain_head_valid_q),
+    .chain_queue_valid   (chain_queue_valid),
+    .bar_valid           (bar.valid),
+    .bar_ready           (bar.ready),
+    .bar_req             (bar.req),
+    .illegal_valid       (illegal.valid),
+    .illegal_ready       (illegal.ready),
+    .illegal_rsp         (illegal.rsp),
+    .free_valid          (free.valid),
+    .free_entry          (free.entry)
 );

@@ -32,6 +32,9 @@ module zam_line_buffer_chk
     input zam_slot_t                            alloc_slot_i,
     input zam_line_addr_t                       alloc_line_addr_i,
     input logic            [      ZAM_WAYS-1:0] lookup_way_hit_i,
+    input logic                                 lookup_valid_i,
+    input zam_line_addr_t                       lookup_line_addr_i,
+    input zam_line_addr_t                       lookup_copy_i,
     input logic                                 readout_done_valid_i,
     input zam_slot_t                            readout_done_slot_i,
     input logic                                 release_valid_i,
@@ -301,6 +304,9 @@ module zam_line_buffer_chk
   a_lookup_unique :
   assert property ($onehot0(lookup_way_hit_i));
 
+  a_lookup_copy :
+  assert property (lookup_valid_i |-> lookup_copy_i == lookup_line_addr_i);
+
   // Both fill lanes may report a held line in one cycle, never the same slot.
   for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held
     a_held_while_filling :
@@ -449,6 +455,9 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .alloc_slot_i           (dir.alloc_slot),
     .alloc_line_addr_i      (dir.alloc_line_addr),
     .lookup_way_hit_i       (u_directory.u_lookup.way_hit),
+    .lookup_valid_i         (dir.lookup_valid),
+    .lookup_line_addr_i     (dir.lookup_line_addr),
+    .lookup_copy_i          (u_directory.lookup_line_addr_q),
     .readout_done_valid_i   (residency.readout_done_valid),
     .readout_done_slot_i    (residency.readout_done_slot),
     .release_valid_i        (residency.release_valid),

@@ -885,6 +885,9 @@ module tb_line_buffer;
   endtask
 
   // LOOKUP
+  // The directory looks up the address it registered from the next-head
+  // port at the last edge, which the port still holds, and the head valid
+  // bit only enables the copy check.
   task automatic drive_lookup();
     zam_line_addr_t line;
     int slot;
@@ -894,7 +897,9 @@ module tb_line_buffer;
     end else begin
       line = zam_line_addr_t'({$urandom(), $urandom()});
     end
-    dir_if.lookup_line_addr = line;
+    dir_if.lookup_line_addr = dir_if.lookup_line_addr_next;
+    dir_if.lookup_valid = $urandom_range(7) != 0;
+    dir_if.lookup_line_addr_next = line;
   endtask
 
   task automatic check_lookup();
@@ -1918,7 +1923,9 @@ module tb_line_buffer;
     drive_banks();
     pass_if.valid = 1'b0;
     dir_if.touch_valid = 1'b0;
+    dir_if.lookup_line_addr_next = '0;
     dir_if.lookup_line_addr = '0;
+    dir_if.lookup_valid = 1'b0;
 
     fill_after_reset = 1'b0;
     apply_reset(4);

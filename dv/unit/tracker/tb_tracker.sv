@@ -458,6 +458,12 @@ module tb_tracker;
     return 1'b0;
   endfunction
 
+  // The tracker only passes the next head address on to the directory, so
+  // the ingress stand-in drives a random one and the step checks it.
+  always @(posedge clk) begin
+    chain.line_addr_next <= zam_line_addr_t'({$urandom(), $urandom()});
+  end
+
   always_comb begin
     zam_slot_t slot;
     dir.lookup_hit  = lookup(dir.lookup_line_addr, slot);
@@ -948,6 +954,10 @@ module tb_tracker;
       expect_true(victim.look_next_set == zam_set_of(chain.req.line_addr),
                   "op in A1 named with another set");
     end
+    expect_true(dir.lookup_line_addr_next == chain.line_addr_next,
+                "next head address not passed to the directory");
+    expect_true(dir.lookup_valid == chain.valid && dir.lookup_line_addr == chain.req.line_addr,
+                "head not passed to the directory checker");
     expect_true(victim.advance == (!staged || link_now), "advance differs from the stage move");
     expect_true(victim.append_valid == (staged && !victim.req_valid),
                 "append mark differs from a hit in A2");
