@@ -171,7 +171,7 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 ``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
-``zam_lb_directory``                    30,688  328.9        328.9        1,116.1      934.0        1,687.5
+``zam_lb_directory``                    30,692  458.2        458.2        1,109.1      886.2        1,693.7
 ``zam_fill_victim``                     31,479  608.3        608.3        791.1        780.0        1,473.1
 ``zam_recall_engine``                   26,644  294.5        294.5        879.6        749.7        1,389.3
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
@@ -190,7 +190,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 11.9 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 302.0 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_stage`` with four 64-bit buffers lost 60.5 ps and ``zam_fill_table`` 308.9 ps. ``zam_fill_victim`` lost 539.1 ps, and ``zam_lb_directory`` went from 328.9 ps to -9.2 ps (Units without a pass).
+Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 11.9 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 302.0 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_stage`` with four 64-bit buffers lost 60.5 ps and ``zam_fill_table`` 308.9 ps. ``zam_fill_victim`` lost 539.1 ps, and ``zam_lb_directory`` went from 328.9 ps, in a unit run before its lookup address copy, to -9.2 ps (Units without a pass).
 
 Port paths
 ----------
@@ -200,7 +200,7 @@ abc is given the clock period but not the port delays, so it maps a path from an
 - ``zam_tracker``. ``victim.advance`` and ``chain.ready`` come from their own copies of the A2 valid and hit flops, so they do not wait for the end of the buffer tree of the A2 advance signal, which also enables some 700 data flops of A2 and A3. The combiner append, read and close ports and ``perf_ops_o`` come from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets.
 - ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module. The flat and hierarchical netlists keep the two modules.
 - ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs pass no set select before ``recall_block_next_o`` and the drain pick.
-- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i``. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, so that abc does not match the lookup to the slower update paths from ``alloc_slot_i``. The lookup is a kept submodule, ``zam_lb_lookup`` with ``(* keep_hierarchy *)``. It decodes the set one-hot beside the tag compares and ANDs it into every slot match. The hit is the OR of the 128 matches, and the way is the first hit of the ORs per way, the upper half of the ways only when the lower one misses. abc then maps the lookup for its own delay from ``lookup_line_addr_i`` instead of with the slot updates, and each address bit drives one XNOR per slot. In the unit run (``syn/synth.sh``) the worst path from an input to an output has 328.9 ps (``lookup_slot_o``, 11 levels), and ``lookup_hit_o`` 336.7 ps (11 levels). Against the directory with the lookup mapped in the module, whose unit run gave 307.5 and 314.6 ps, the proof below gives 12,703 cells.
+- ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i``. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, so that abc does not match the lookup to the slower update paths from ``alloc_slot_i``. The lookup is a kept submodule, ``zam_lb_lookup`` with ``(* keep_hierarchy *)``. It decodes the set one-hot beside the tag compares and ANDs it into every slot match. The hit is the OR of the 128 matches, and the way is the first hit of the ORs per way, the upper half of the ways only when the lower one misses. abc then maps the lookup for its own delay from the address instead of with the slot updates, and each address bit drives one XNOR per slot. Against the directory with the lookup mapped in the module, the proof below gives 12,703 cells. The address now comes from the directory's copy of the head of the chain queue (Architecture, section Append), so in the unit run (``syn/synth.sh``) the lookup runs from a register to an output, with 886.2 ps to ``lookup_slot_o`` and 894.0 ps to ``lookup_hit_o`` (12 levels each). The worst path from an input to an output is now the eviction flag, ``alloc_slot_i`` to ``evict_valid_o`` with 458.2 ps (8 levels).
 - ``zam_fill_table``. Each of the three line compares (commit, refill and lookup) and its reduction is a kept submodule, ``zam_fill_match`` with ``(* keep_hierarchy *)``, which also decodes the acknowledged entry. The acknowledged entry's block flag, slot and line address are read through one-hot selects instead of muxes on the tag. Without the kept submodules abc maps the flags together with the index encoders and the write enables, in long chains from the ports. Kept wires inside the module are no substitute, because abc does not cut at kept wires.
 - ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
 
@@ -343,7 +343,7 @@ The unit below has no passing layout of its shipped RTL, so ``make pnr`` on the 
      - 88,750 cells, every net routed, no DRC, setup -9.2 ps at WC, hold 83.9 ps at WC, setup 383.9 ps and hold 42.3 ps at BC. This is the second of two counted runs. The first, of the directory with the lookup mapped inside the module and the held reports unregistered, gave -9.7 ps on ``lookup_hit_o`` (88,310 cells).
      - ``lookup_line_addr_i`` to ``lookup_slot_o``, an input-to-output path of 40 % of the cycle
 
-``lb_directory`` misses on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree, 287.0 ps of the path from ``lookup_line_addr_i[12]``, and the compare, the set gating and the way pick take the rest. On the worst path one AND4x1 of the tag compare drives 11.6 fF at a slew of 188.6 ps and takes 113.3 ps, and the repair after routing left it at that size. In the block the lookup runs from the pop of the ingress chain queue through the tracker into the directory and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in a hierarchical run before the lookup became a kept submodule. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. A register at either end of the lookup would add a cycle to the append pipeline, and the unit has no SDC override, so the miss stands as a known issue.
+``lb_directory`` misses on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree, 287.0 ps of the path from ``lookup_line_addr_i[12]``, and the compare, the set gating and the way pick take the rest. On the worst path one AND4x1 of the tag compare drives 11.6 fF at a slew of 188.6 ps and takes 113.3 ps, and the repair after routing left it at that size. In the block the lookup runs from the pop of the ingress chain queue through the tracker into the directory and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in a hierarchical run before the lookup became a kept submodule. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. The lookup now starts at the directory's copy of the head address of the chain queue, which adds no cycle to the append stage (Architecture, section Append), and in the unit run it is a path from a register to an output with 886.2 ps. The unit has not been laid out again with the copy.
 
 A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker``, ``zam_recall_engine``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 39, 27 and 21 minutes and peaked at 14.3, 12.3, 10.2 and 9.0 GB, and those of ``fill_victim``, ``lb_directory``, ``fill_table``, ``zam_response`` and ``fill_stage_wide`` 48, 45, 47, 18 and 21 minutes at 16.4, 12.5, 9.4, 6.9 and 5.4 GB. ``fill_victim`` peaked at 16.8 GB in all, so it runs beside small units only. Its detailed route and that of the second ``lb_directory`` run were each paused for a few minutes while memory was short, and both ran to their end.
 
