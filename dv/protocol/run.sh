@@ -100,6 +100,8 @@ check pipe_passes_make_way_busy "$pipe" stuttering PASSES_MAKE_WAY_BUSY 'write-b
 check pipe_fill_waits_for_readout "$pipe" stuttering FILL_WAITS_FOR_READOUT 'write-back carries stale or foreign data'
 check pipe_victim_enters_table "$pipe" stuttering VICTIM_ENTERS_TABLE 'unexpected ReadUnique|not present while the home node sees the unit holding the line'
 check pipe_release_clash_retries "$pipe" stuttering RELEASE_CLASH_RETRIES 'invariant "a linked op has a slot" failed'
+check pipe_refill_at_release "$pipe" stuttering REFILL_AT_RELEASE 'invariant "a linked op has a slot" failed'
+check pipe_issue_waits_for_release "$pipe" stuttering ISSUE_WAITS_FOR_RELEASE 'invariant "no readout or fill write under passes" failed|pass on a slot without line data'
 check pipe_choice_before_recall "$pipe" stuttering CHOICE_BEFORE_RECALL 'invariant "a draining recall holds its line" failed'
 check pipe_ack_sees_new_recall "$pipe" stuttering ACK_SEES_NEW_RECALL 'invariant "a waiting recall has a write-back to come" failed|^deadlock$'
 

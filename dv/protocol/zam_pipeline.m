@@ -17,6 +17,8 @@ const
   FILL_WAITS_FOR_READOUT: true; -- fill words wait for the victim readout
   VICTIM_ENTERS_TABLE: true;    -- victim address enters the table at choice, not at readout
   RELEASE_CLASH_RETRIES: true;  -- a hit on a slot released without refill does not move to A3
+  REFILL_AT_RELEASE: true;      -- refill from the busy state of the release cycle
+  ISSUE_WAITS_FOR_RELEASE: true; -- a handed-over slot issues nothing until its release
   CHOICE_BEFORE_RECALL: true;   -- a victim choice in a recall's acceptance cycle evicts first
   ACK_SEES_NEW_RECALL: true;    -- an acknowledge completes a recall accepted in its cycle
 
@@ -129,6 +131,9 @@ var
   linkWay: WayId;
   rcqValid: boolean;
   rcqLine: LineId;
+  releasing: boolean;                    -- release in the cycle after the handoff
+  releaseWay: WayId;
+  releaseRefill: boolean;                -- taken at the handoff without REFILL_AT_RELEASE
 
   opsLeft: 0..UNIT_OPS;
   recallsLeft: 0..HOME_RECALLS;
@@ -266,6 +271,9 @@ begin
   if DrainOn(w) & !(FIRST_PASS_OWED & slot[w].firstOwed) then
     return false;
   end;
+  if ISSUE_WAITS_FOR_RELEASE & releasing & releaseWay = w then
+    return false;
+  end;
   return true;
 end;
 
@@ -281,14 +289,15 @@ begin
 end;
 
 -- A way is busy while it has a chain, a pass in flight, a fill, a recall or
--- a readout. The op in A3 counts as a chain of its slot.
+-- a readout, and until its recall release. The op in A3 counts as a chain of
+-- its slot.
 function Busy(w: WayId): boolean;
 begin
   return slot[w].state = SlotNeedFill | slot[w].state = SlotFilling
          | slot[w].state = SlotStaged | ChainLength(w) > 0
          | (linking & linkWay = w)
          | (PASSES_MAKE_WAY_BUSY & slot[w].passes > 0)
-         | DrainOn(w) | slot[w].victimOut;
+         | DrainOn(w) | (releasing & releaseWay = w) | slot[w].victimOut;
 end;
 
 -- Recall readout of a drained slot. Without the owed bit the slot must be
@@ -558,7 +567,7 @@ var
   appendLine: LineId;
   allocate: boolean;
   hitWay: WayId;
-  chained: boolean;
+  refill: boolean;
   clash: boolean;
   acceptRecall: boolean;
   newEntry: EntryId;
@@ -727,28 +736,28 @@ begin
     slot[iw].firstOwed := false;
   end;
 
-  -- READOUTS AND FILL WRITE
-  if doRecallRead then
-    e := readEntry;
-    w := recall[e].way;
-    l := recall[e].line;
-    SendWriteBack(l, recallData);
-    assert slot[w].passed "acquisition ended without a pass";
-    assert TableEntries() < PENDING_WRITE_BACKS "no table entry for recall readout";
-
-    -- The refill decision counts the linked ops and the op in A3. An op in
-    -- A2 that hit this slot is dropped from it when there is no refill.
-    chained := ChainLength(w) > 0 | (linking & linkWay = w);
-    cover "op in A3 in the readout cycle of its slot, slot refilled"
-      linking & linkWay = w & chained;
-    if appendValid & hit & hitWay = w then
-      cover "op in A2 hits a slot refilled in its readout cycle" chained;
-      cover "op in A2 loses its slot to the readout" !chained;
-      clash := RELEASE_CLASH_RETRIES & !chained;
+  -- RECALL RELEASE
+  -- The slot handed over in the previous cycle is released now. The refill
+  -- is taken from the busy state of this cycle, which counts an op that hit
+  -- the slot in A2 in the handoff cycle and is now in A3. An op in A2 that
+  -- hits the slot now is dropped from it when there is no refill.
+  if releasing then
+    w := releaseWay;
+    if REFILL_AT_RELEASE then
+      refill := ChainLength(w) > 0 | (linking & linkWay = w)
+                | slot[w].passes > 0 | slot[w].firstOwed;
+    else
+      refill := releaseRefill;
     end;
-    cover "recall readout leaves a chain" chained;
-    table[l] := TableRecall;
-    if chained then
+    cover "op in A3 alone refills its slot at the release"
+      linking & linkWay = w & ChainLength(w) = 0 & refill;
+    if appendValid & hit & hitWay = w then
+      cover "op in A2 hits a slot refilled in its release cycle" refill;
+      cover "op in A2 loses its slot to the release" !refill;
+      clash := RELEASE_CLASH_RETRIES & !refill;
+    end;
+    cover "recall release refills the slot" refill;
+    if refill then
       slot[w].state := SlotNeedFill;
       ClearWord(slot[w].bank);
       ClearWord(slot[w].staged);
@@ -757,6 +766,29 @@ begin
     else
       FreeSlot(w);
       ClearWord(slot[w].staged);
+    end;
+    releasing := false;
+    undefine releaseWay;
+    undefine releaseRefill;
+  end;
+
+  -- READOUTS AND FILL WRITE
+  -- The recall readout is the write-back handoff. The slot keeps its line
+  -- and stays busy until the release in the next cycle.
+  if doRecallRead then
+    e := readEntry;
+    w := recall[e].way;
+    l := recall[e].line;
+    SendWriteBack(l, recallData);
+    assert slot[w].passed "acquisition ended without a pass";
+    assert TableEntries() < PENDING_WRITE_BACKS "no table entry for recall readout";
+    cover "op in A3 in the handoff cycle of its slot" linking & linkWay = w;
+    cover "op in A2 hits a slot in its handoff cycle" appendValid & hit & hitWay = w;
+    table[l] := TableRecall;
+    releasing := true;
+    releaseWay := w;
+    if !REFILL_AT_RELEASE then
+      releaseRefill := ChainLength(w) > 0 | (linking & linkWay = w);
     end;
     recall[e].state := RecallWaitAck;
     undefine recall[e].way;
@@ -1119,6 +1151,9 @@ begin
   undefine linkWay;
   rcqValid := false;
   undefine rcqLine;
+  releasing := false;
+  undefine releaseWay;
+  undefine releaseRefill;
   opsLeft := UNIT_OPS;
   recallsLeft := HOME_RECALLS;
   othersLeft := OTHER_WRITES;
