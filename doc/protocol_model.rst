@@ -41,6 +41,11 @@ snoop responses through the home node.
 
 Every message that arrives in a state that does not expect it is an error.
 
+The recall readout hands the line to write-back and releases the slot in one
+step. The RTL releases the slot one cycle after the handoff, but the home
+node sees nothing between the two, because the acknowledge follows the last
+write-back beat. The pipeline model checks that cycle.
+
 .. list-table:: Message model sizes
    :header-rows: 1
 
@@ -75,14 +80,14 @@ ones, so the model covers every pLRU and arbiter policy.
 - Append stage, A2: lookup, victim choice among ways that are not busy, the
   victim's address into the table at once, and a hold of the op when no way
   is free or the table has no entry for a victim. A held op stops arrivals.
-  An op that hits a slot in the cycle its recall readout releases it without
-  a refill is held too, so it looks the line up again in the next cycle. A
+  An op that hits a slot in the cycle the recall releases it without a
+  refill is held too, so it looks the line up again in the next cycle. A
   recall accepted in the cycle of a victim choice is looked up after that
   choice, as the RTL lookup two cycles later would be.
 - Append stage, A3: an op with a hit or a granted way moves from A2 to A3 and
   links into its slot's chain at the end of the next cycle. A3 never holds.
   Until it has linked, the op counts as a chain of its slot, so victim choice
-  skips the slot and a recall readout in that cycle refills it.
+  skips the slot and a recall release in that cycle refills it.
 - Issue: one group per cycle from the ready slots. A slot whose first pass
   is owed wins. A recall blocks the slot unless its first pass is owed.
 - RMW pipeline: bank read, execute and write stages, a per-slot count of
@@ -93,9 +98,12 @@ ones, so the model covers every pLRU and arbiter policy.
   port and a zero pass count.
 - Recall engine: lookup (table, held slot, otherwise not present), drain to a
   zero pass count, issue bubbles while the slot's fill words or victim
-  readout are outstanding, a readout bubble, write-back, response after the
-  acknowledge. The readout returns the slot to need-fill when ops are linked
-  to it or the op in A3 links to it, and frees it otherwise.
+  readout are outstanding, a readout bubble, the write-back handoff in the
+  readout cycle, response after the acknowledge. The slot is released in the
+  cycle after the handoff. Until then it keeps its line, issues nothing and
+  is busy for victim choice. The release returns the slot to need-fill when
+  the tracker's busy state of that cycle (chain, passes in flight, first pass
+  owed, op in A3) shows it in use, and frees it otherwise.
 - Home node and LLC: recall only of a line whose fill has completed, fills and
   acknowledges in any later cycle, "written back" taken as the release of the
   line.
@@ -165,11 +173,12 @@ the cycle after the last fill beat, a recall of a staged fill, a recall with
 passes in flight, a recall that crosses a write-back, a recall that hits the
 table before the victim readout, a recall while the unit's ReadUnique waits on
 ``lrq`` or is filling, a second recall against one waiting chain, an op in
-A2 that hits a slot in its recall readout cycle (once with a refill and once
-without), an op in A3 in the readout cycle of its slot (the slot is
-refilled), an acknowledge in the cycle of recall acceptance, a
-victim choice of the recalled way in the cycle of recall acceptance, and an
-op held in A2. A cover that is not hit fails the run.
+A2 or in A3 that hits a slot in its handoff cycle, an op in A3 that alone
+refills its slot at the release, an op in A2 that hits a slot in its release
+cycle (once with a refill and once without), an acknowledge in the cycle of
+recall acceptance, a victim choice of the recalled way in the cycle of
+recall acceptance, and an op held in A2. A cover that is not hit fails the
+run.
 
 Results
 -------
@@ -177,8 +186,8 @@ Results
 Measured by ``make model`` (``dv/protocol/run.sh``) with rumur 2025.02.02,
 run under ``taskset -c 0,1``. The checker starts eight threads, which then
 share two cores of a machine that other jobs kept loaded (load average
-between 7 and 15), so the times are above those of an idle machine. The
-pipeline model also took 198 s confined to one core, which is within the
+between 12 and 16), so the times are above those of an idle machine. The
+pipeline model also took 162 s confined to one core, which is within the
 script's limit of 300 s but leaves little margin on a loaded machine.
 
 .. list-table::
@@ -192,22 +201,22 @@ script's limit of 300 s but leaves little margin on a loaded machine.
    * - message
      - 672,029
      - 2,805,223
-     - 25 s
+     - 19 s
      - no error, all covers hit
    * - pipeline
-     - 3,666,534
-     - 9,843,858
-     - 100 s
+     - 3,849,918
+     - 10,449,066
+     - 86 s
      - no error, all covers hit
 
-The whole script, with the eleven switch runs, took 3 min 35 s, and every
-switch run failed with its recorded error.
+The whole script, with the thirteen switch runs, took 3 min 40 s, and every
+switch run failed with its recorded error within 3 s.
 
 The two rules for the op in A3 have no switch, so ``make model`` does not show
 that the model fails without them. The op counts in the refill decision, or
-the recall readout would free the slot that the op links to in that cycle. It
-counts in the busy ways, or a miss in A2 would take its slot as the victim.
-Either case breaks the chain invariant (``a linked op has a slot``).
+the recall release would free the slot that the op links to in that cycle.
+It counts in the busy ways, or a miss in A2 would take its slot as the
+victim. Either case breaks the chain invariant (``a linked op has a slot``).
 
 What the models leave out
 -------------------------
@@ -227,16 +236,18 @@ What the models leave out
 - Latency budgets, such as the 48 cycles of a recall.
 - The victim snapshot and A1. The model looks the line up and chooses the
   victim in A2 from the state of the current cycle. A way that a recall
-  releases without a refill is offered in the next cycle, one cycle earlier
-  than in the RTL (Architecture, section Victim stage). The free mark of a
-  retiring pass is left out too, because the model derives busy ways from
-  the state of the current cycle.
+  hands over in cycle r and releases without a refill in r + 1 is offered in
+  r + 2, one cycle earlier than in the RTL (Architecture, section Victim
+  stage). The free mark of a retiring pass is left out too, because the
+  model derives busy ways from the state of the current cycle.
 - More than one set, four recall entries and the full table. Other sizes
   were run once by hand and found no error, though some covers are out of
   reach at those sizes: the pipeline model with one way and two lines (five
-  ops, three recalls), and with two recall entries and three table entries,
-  and the message model with one line, five ops, four recalls and two
-  acquisitions per agent.
+  ops, three recalls, 308,626 states), and with two recall entries and three
+  table entries (4,092,030 states, 186 s on one core), and the message model
+  with one line, five ops, four recalls and two acquisitions per agent. The
+  run with two recall entries reaches a handoff in the release cycle of
+  another slot.
 
 Decisions for the specification
 -------------------------------
@@ -279,12 +290,16 @@ interface specification.
    pending-write-back table when the recall lookup runs, so the recall is
    answered "written back" after the victim's acknowledge and the watchers
    get EVICT.
-9. The recall readout decides on a refill from the ops already linked to the
-   slot and the op in A3, which links in the readout cycle into the refilled
-   slot. An op that hits the slot in A2 in the readout cycle moves to A3 only
-   when the slot is refilled. When the slot is released without a refill,
-   the op stays in A2, loses its hit and looks the line up again in the next
-   cycle, where it misses and takes a new slot.
+9. The recall engine hands the write-back over in cycle r and releases the
+   slot in r + 1. Until the release the slot keeps its line, issues nothing
+   and is busy for victim choice. The release decides on a refill from the
+   tracker's busy state of r + 1 (chain, passes in flight, first pass owed,
+   op in A3). An op that hits the slot in A2 in r therefore moves to A3, is
+   counted in that state and links into the refilled slot. An op that hits
+   the slot in A2 in r + 1 moves to A3 only when the slot is refilled.
+   Otherwise it stays in A2, loses its hit and looks the line up again in
+   the next cycle, where it misses and takes a new slot. A refill decided at
+   the handoff would miss the op that moved to A3 in r.
 10. The first-pass-owed bit is set when the last fill beat is accepted and
     cleared when the slot's first group issues. The recall readout waits for
     the bit to clear and for the slot's pass count to reach zero. Because the
@@ -343,7 +358,7 @@ Each row names the directed top-level test that must cover the case.
        ReadUnique of L on ``lrq`` before the ``rcs`` handshake.
    * - ``RECALL_HOLDS_READ``
      - pipeline
-     - Same, with the chain emptied by the readout and a new op on L that
+     - Same, with the slot released without a refill and a new op on L that
        takes a new slot after the acknowledge.
      - ``recall_new_slot_waits_response``
      - One op on L, recall in the cycle after the last beat, a new op on L
@@ -395,15 +410,34 @@ Each row names the directed top-level test that must cover the case.
        after the acknowledge, and V's ReadUnique follows it.
    * - ``RELEASE_CLASH_RETRIES``
      - pipeline
-     - An op on L hits L's slot in A2 and moves to A3 in the cycle the
-       recall readout of L releases the slot without a refill. The op in A3
-       names a slot that no longer holds L, which the chain invariant
+     - An op on L hits L's slot in A2 and moves to A3 in the cycle after the
+       handoff, when the recall releases the slot without a refill. The op
+       in A3 names a slot that no longer holds L, which the chain invariant
        reports.
      - ``append_in_recall_readout_cycle``
-     - Recall of L with an empty chain, and a request on L timed to reach
-       A2 in the readout cycle. The request takes a new slot,
-       its ReadUnique follows the recall response, and it completes after
+     - Recall of L with an empty chain, and requests on L in every cycle
+       around the handoff. A request in A2 in r + 1 takes a new slot, its
+       ReadUnique follows the recall response, and it completes after
        reacquire.
+   * - ``REFILL_AT_RELEASE``
+     - pipeline
+     - The refill is decided at the handoff. An op on L hits L's slot in A2
+       in the handoff cycle of an empty chain and moves to A3. The release
+       in the next cycle frees the slot while the op links to it, which the
+       chain invariant reports.
+     - ``append_in_recall_readout_cycle``
+     - Same recall, a request on L in A2 in the handoff cycle. The request
+       completes after reacquire with the reference model's result.
+   * - ``ISSUE_WAITS_FOR_RELEASE``
+     - pipeline
+     - An op on L in A3 in the handoff cycle links, and issues in the next
+       cycle while the release returns the slot to need-fill. The pass runs
+       on a slot whose data has gone to write-back, which the invariant
+       ``no readout or fill write under passes`` reports.
+     - ``recall_mid_combine``
+     - Recall of L while a chain of adds on one word waits behind the
+       drain. The word ends as the fill value plus every operand once, and
+       the ops finish after reacquire.
    * - ``CHOICE_BEFORE_RECALL``
      - pipeline
      - A recall of L is accepted in the cycle a held miss chooses L's way as
