@@ -11,6 +11,8 @@ The top-level testbench drives ``zam_top`` through bus-functional models of the 
 
 At the end of each test every line still held is evicted or read back, so its final image is compared with serial execution as well. A test prints its measured figure in its PASS line and fails when a figure misses its target.
 
+A few directed tests aim at single cycles inside the unit that the ports do not show, such as an op reaching the append stage in the cycle after its line's way was allocated or released. Probes in ``dv/tb/zam_tb_coverage.sv`` count these cycles at the unit interfaces of ``zam_top`` and at the fill ports. Such a test sweeps its timing, prints how often each case was reached, and fails when a case was never reached. The probes name RTL signals, so these tests cannot run against a netlist.
+
 We label the coverage with the use cases and corners of the requirements:
 
 .. list-table::
@@ -200,6 +202,14 @@ Line, victim and recall tests
      - an op reaching the append stage as the recall readout frees the way
      - every op completes with the reference model's result, and all 12 recalls are answered written back
      - U4
+   * - ``lookup_after_alloc_release``
+     - an op reaching the first append stage in the cycle after its line's way was allocated (a miss followed by ops on its line and on another line of its set), after the way was allocated to another line (a miss that can only evict one resident line, followed by ops on that line) and after a recall released the way (a line with a short queue recalled, then a burst of ops on it), each swept over 0 to 15 cycles
+     - each of the five cases reached: same line, same set and evicted line after an allocation, release with and without refill, every recall answered written back
+     - U3, U4
+   * - ``recall_release_append``
+     - 128 recalls of a held line with three to six queued adds, the recall 0 to 21 cycles after the queue and two more adds 0 to 15 cycles after the recall
+     - both release outcomes with an op on the slot in the release cycle (linking with a refill, held back without one), an append in the cycle after a release with refill, a new slot asked for in the cycle after a release without, every add OK, every word written back as its fill value plus every operand once, every write-back within 48 cycles of its recall
+     - U4
    * - ``recall_new_slot_waits_response``
      - a new op after the write-back acknowledge of a recalled line, response stalled
      - its ReadUnique follows the response handshake
@@ -323,6 +333,10 @@ Error, register and reset tests
    * - ``poison_random_mix``
      - 60 rounds of random traffic on crowded sets with random recalls, external writes and backpressure, new poisoned lines in two rounds of three, the others on clean lines and held poisoned lines only
      - after each round the log holds the first poisoned fill of the round and ``ERRLOG_OVERFLOW`` counts every other one, ops on held poisoned lines add nothing
+     - U6
+   * - ``fill_beats_back_to_back``
+     - 18 rounds of 12 held fills, clean or poisoned in beat 0, beat 1 or both, released so that the two beats of each come in consecutive cycles on one lane (LLC model knob ``fill_latency``): in pairs that share their cycles on the two lanes, in one stream on a lane, and staggered over both lanes, with hits on warm lines and clean misses throughout
+     - POISON for every op on a poisoned line and OK on the others, after each round the log holds the first poisoned fill and ``ERRLOG_OVERFLOW`` counts every other one once, ``IRQ_STATUS.POISON``, the recalls write each line back with its poison and log nothing, and every beat pattern, a poisoned pair on both lanes and a change of poison between two fills on one lane reached at the fill ports
      - U6
    * - ``poison_fill_meets_ecc``
      - a read of a word with an injected double-bit error and a poisoned fill of another line, the fill released from 12 cycles before to 20 cycles after the read

@@ -309,4 +309,135 @@ module zam_tb_coverage
       end
     end
   end
+
+  // BOUNDARY PROBES
+  // Cycles of interest of the boundary tests, counted into the test class.
+  // An op taken by the first append stage, or held in the second or third,
+  // is compared with the allocation, eviction or release of its own cycle or
+  // of the cycle before. The release is taken from the residency interface
+  // and not from the write-back handoff, because the two need not fall in
+  // one cycle.
+  logic                                                alloc_q;
+  zam_line_addr_t                                      alloc_line_q;
+  logic                                                evict_q;
+  zam_line_addr_t                                      evict_line_q;
+  logic                                                release_q;
+  logic                                                release_refill_q;
+  zam_slot_t                                           release_slot_q;
+  zam_line_addr_t                                      release_line_q;
+  logic           [ZAM_FILL_LANES-1:0]                 beat0_q;
+  logic           [ZAM_FILL_LANES-1:0]                 beat1_q;
+  logic           [ZAM_FILL_LANES-1:0]                 beat_poison_q;
+  logic           [ZAM_FILL_LANES-1:0][ZAM_MSHR_W-1:0] beat_tag_q;
+
+  always @(posedge clk) begin
+    logic                                                take;
+    zam_line_addr_t                                      line;
+    zam_slot_t                                           slot;
+    zam_line_addr_t                                      released_line;
+    logic                                                slot_hit;
+    logic           [ZAM_FILL_LANES-1:0]                 accept;
+    logic           [ZAM_FILL_LANES-1:0]                 beat;
+    logic           [ZAM_FILL_LANES-1:0]                 poison;
+    logic           [ZAM_FILL_LANES-1:0][ZAM_MSHR_W-1:0] tag;
+    logic           [ZAM_FILL_LANES-1:0]                 back_to_back;
+    logic           [ZAM_FILL_LANES-1:0]                 pair_poison;
+    logic           [               1:0]                 pattern;
+    if (!tb_top.u_dut.rst_ni) begin
+      alloc_q   <= 1'b0;
+      evict_q   <= 1'b0;
+      release_q <= 1'b0;
+      beat0_q   <= '0;
+      beat1_q   <= '0;
+    end else begin
+      // lookups after an allocation, an eviction or a release
+      take = tb_top.u_dut.chain_bus.valid && tb_top.u_dut.chain_bus.ready;
+      line = tb_top.u_dut.chain_bus.req.line_addr;
+      if (take && alloc_q && line == alloc_line_q) begin
+        zam_tb_tests::probe_hits[zam_tb_tests::PROBE_ALLOC_LINE]++;
+      end
+      if (take && alloc_q && line != alloc_line_q &&
+          line[ZAM_SET_W-1:0] == alloc_line_q[ZAM_SET_W-1:0]) begin
+        zam_tb_tests::probe_hits[zam_tb_tests::PROBE_ALLOC_SET]++;
+      end
+      if (take && evict_q && line == evict_line_q) begin
+        zam_tb_tests::probe_hits[zam_tb_tests::PROBE_EVICT_LINE]++;
+      end
+      if (take && release_q && line == release_line_q) begin
+        zam_tb_tests::probe_hits[release_refill_q ? zam_tb_tests::PROBE_RELEASE_REFILL_LOOKUP :
+                                 zam_tb_tests::PROBE_RELEASE_EMPTY_LOOKUP]++;
+      end
+
+      // appends in the release cycle and in the cycle after
+      slot = tb_top.u_dut.residency_bus.release_slot;
+      released_line = {tb_top.u_dut.dir_bus.tag[slot], slot[ZAM_SLOT_W-1-:ZAM_SET_W]};
+      if (tb_top.u_dut.residency_bus.release_valid) begin
+        slot_hit = tb_top.u_dut.victim_bus.append_valid &&
+            tb_top.u_dut.victim_bus.append_slot == slot;
+        if (tb_top.u_dut.residency_bus.release_refill) begin
+          if (slot_hit || (tb_top.u_dut.merge_bus.append_valid &&
+                           tb_top.u_dut.merge_bus.append_slot == slot)) begin
+            zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RELEASE_REFILL_APPEND]++;
+          end
+        end else if (slot_hit) begin
+          zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RELEASE_EMPTY_APPEND]++;
+        end
+      end
+      if (release_q && release_refill_q &&
+          ((tb_top.u_dut.victim_bus.append_valid &&
+            tb_top.u_dut.victim_bus.append_slot == release_slot_q) ||
+           (tb_top.u_dut.merge_bus.append_valid &&
+            tb_top.u_dut.merge_bus.append_slot == release_slot_q))) begin
+        zam_tb_tests::probe_hits[zam_tb_tests::PROBE_REFILL_APPEND_NEXT]++;
+      end
+      if (release_q && !release_refill_q && tb_top.u_dut.victim_bus.req_valid &&
+          tb_top.u_dut.victim_bus.req_line_addr == release_line_q) begin
+        zam_tb_tests::probe_hits[zam_tb_tests::PROBE_EMPTY_MISS_NEXT]++;
+      end
+
+      alloc_q <= tb_top.u_dut.dir_bus.alloc_valid;
+      alloc_line_q <= tb_top.u_dut.dir_bus.alloc_line_addr;
+      evict_q <= tb_top.u_dut.dir_bus.alloc_valid && tb_top.u_dut.victim_bus.victim_valid;
+      evict_line_q <= tb_top.u_dut.victim_bus.victim_line_addr;
+      release_q <= tb_top.u_dut.residency_bus.release_valid;
+      release_refill_q <= tb_top.u_dut.residency_bus.release_refill;
+      release_slot_q <= slot;
+      release_line_q <= released_line;
+
+      // fill beats on the lanes
+      accept = {
+        tb_top.u_dut.lrd1_valid_i && tb_top.u_dut.lrd1_ready_o,
+        tb_top.u_dut.lrd0_valid_i && tb_top.u_dut.lrd0_ready_o
+      };
+      beat = {tb_top.u_dut.lrd1_beat_i, tb_top.u_dut.lrd0_beat_i};
+      poison = {tb_top.u_dut.lrd1_poison_i, tb_top.u_dut.lrd0_poison_i};
+      tag = {tb_top.u_dut.lrd1_tag_i, tb_top.u_dut.lrd0_tag_i};
+      back_to_back = '0;
+      pair_poison = '0;
+      for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+        if (accept[lane] && beat[lane] && beat0_q[lane] && tag[lane] == beat_tag_q[lane]) begin
+          back_to_back[lane] = 1'b1;
+          pair_poison[lane] = poison[lane] || beat_poison_q[lane];
+          pattern = {poison[lane], beat_poison_q[lane]};
+          case (pattern)
+            2'b01:   zam_tb_tests::probe_hits[zam_tb_tests::PROBE_FILL_POISON_FIRST]++;
+            2'b10:   zam_tb_tests::probe_hits[zam_tb_tests::PROBE_FILL_POISON_SECOND]++;
+            2'b11:   zam_tb_tests::probe_hits[zam_tb_tests::PROBE_FILL_POISON_BOTH]++;
+            default: zam_tb_tests::probe_hits[zam_tb_tests::PROBE_FILL_CLEAN]++;
+          endcase
+        end
+        if (accept[lane] && !beat[lane] && beat1_q[lane] &&
+            poison[lane] != beat_poison_q[lane]) begin
+          zam_tb_tests::probe_hits[zam_tb_tests::PROBE_FILL_STREAM_CHANGE]++;
+        end
+      end
+      if (&back_to_back && |pair_poison) begin
+        zam_tb_tests::probe_hits[zam_tb_tests::PROBE_FILL_PAIR_POISON]++;
+      end
+      beat0_q <= accept & ~beat;
+      beat1_q <= accept & beat;
+      beat_poison_q <= poison;
+      beat_tag_q <= tag;
+    end
+  end
 endmodule

@@ -32,6 +32,7 @@ class zam_tb_llc;
   int fill_min = 2;  // random mode: cycles from acceptance to beat 0
   int fill_max = 40;
   int beat_gap_max = 3;
+  int fill_latency = 0;  // above 0: fixed cycles to beat 1, beat 0 just before it on one lane
   int lwr_ready_pct = 100;
   int ack_delay = 20;
   int ack_jitter = 0;
@@ -244,8 +245,8 @@ class zam_tb_llc;
 
   local function void schedule(int t, longint base);
     fills[t].scheduled = 1'b1;
-    if (measure) begin
-      longint d0 = base + 39;
+    if (measure || fill_latency > 0) begin
+      longint d0 = base + (measure ? 39 : longint'(fill_latency) - 1);
       forever begin
         bit [1:0] b0 = lane_booked.exists(d0) ? lane_booked[d0] : 2'b00;
         bit [1:0] b1 = lane_booked.exists(d0 + 1) ? lane_booked[d0+1] : 2'b00;

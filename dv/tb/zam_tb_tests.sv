@@ -422,6 +422,7 @@ class zam_tb_tests;
   `include "zam_tb_tests_poison.svh"
   `include "zam_tb_tests_race.svh"
   `include "zam_tb_tests_reset.svh"
+  `include "zam_tb_tests_boundary.svh"
 
   task run_test(string name);
     int value;
@@ -510,6 +511,9 @@ class zam_tb_tests;
       "race_storm": test_race_storm();
       "ecc_double_merge_run": test_ecc_double_merge_run();
       "reset_inputs_held": test_reset_inputs_held();
+      "lookup_after_alloc_release": test_lookup_after_alloc_release();
+      "recall_release_append": test_recall_release_append();
+      "fill_beats_back_to_back": test_fill_beats_back_to_back();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
