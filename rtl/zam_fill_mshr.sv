@@ -98,7 +98,9 @@ module zam_fill_mshr
   logic [ZAM_FILL_LANES-1:0] last_beat;
   zam_slot_t [ZAM_FILL_LANES-1:0] lane_slot;
   zam_line_addr_t [ZAM_FILL_LANES-1:0] lane_line_addr;
-  logic [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] lane_poison;
+  logic [ZAM_FILL_LANES-1:0] lane_poison_q;  // poison of the beat taken in the last cycle
+  logic [ZAM_FILL_LANES-1:0][ZAM_MSHR_W-1:0] lane_tag_q;
+  logic [ZAM_FILL_LANES-1:0] first_beat_q;  // beat 0 taken in the last cycle
   logic filling_valid_q;
   zam_slot_t filling_slot_q;
 
@@ -282,7 +284,6 @@ module zam_fill_mshr
     assign lane_line_addr[lane] = {
       mshr_tag_q[lrd_tag_i[lane]], lane_slot[lane][ZAM_SLOT_W-1-:ZAM_SET_W]
     };
-    assign lane_poison[lane] = {lrd_poison_i[lane], mshr_poison_q[lrd_tag_i[lane]]};
   end
 
   assign beat_valid_o = accept;
@@ -312,8 +313,8 @@ module zam_fill_mshr
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
-      if (accept[lane] && !lrd_beat_i[lane]) begin
-        mshr_poison_q[lrd_tag_i[lane]] <= lrd_poison_i[lane];
+      if (first_beat_q[lane]) begin
+        mshr_poison_q[lane_tag_q[lane]] <= lane_poison_q[lane];
       end
     end
     if (move) begin
@@ -322,13 +323,34 @@ module zam_fill_mshr
     end
   end
 
+  // BEAT POISON
+  // The poison pins end at one register per lane. Beat 0's bit is written
+  // into its MSHR one cycle after the beat, and a last beat in the next
+  // cycle reads it back one cycle later again for the held report.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      first_beat_q <= '0;
+    end else begin
+      first_beat_q <= accept & ~lrd_beat_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_poison_q <= lrd_poison_i;
+    lane_tag_q <= lrd_tag_i;
+  end
+
   // HELD LINES
-  // Every lane reports its own last beat in the cycle it is accepted. The two
-  // slots of a cycle differ, because every MSHR carries its own slot.
+  // Every lane reports its own last beat in the cycle it is accepted, and the
+  // report's poison bits follow in the next cycle. The two slots of a cycle
+  // differ, because every MSHR carries its own slot.
   assign held_valid_o = last_beat;
   assign held_slot_o = lane_slot;
   assign held_line_addr_o = lane_line_addr;
-  assign held_poison_o = lane_poison;
+
+  for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held
+    assign held_poison_o[lane] = {lane_poison_q[lane], mshr_poison_q[lane_tag_q[lane]]};
+  end
 
   // SLOT TAKEN BY AN MSHR
   always_ff @(posedge clk_i) begin

@@ -36,34 +36,50 @@ module zam_fill_poison
     logic [ZAM_WORD_IDX_W-1:0] word;
   } report_t;
 
-  logic     [ZAM_FILL_LANES-1:0]              arrival;
-  report_t  [ZAM_FILL_LANES-1:0]              report;
-  report_t                                    first;
-  logic                                       queued;
-  logic     [         BANKS-1:0]              push;  // in order
-  report_t  [         BANKS-1:0]              push_report;
-  logic                                       write_bank_q;
-  logic                                       read_bank_q;
-  logic     [         BANKS-1:0]              bank_push_valid;
-  report_t  [         BANKS-1:0]              bank_push_data;
-  logic     [         BANKS-1:0]              bank_pop_valid;
-  logic     [         BANKS-1:0]              bank_pop_ready;
-  report_t  [         BANKS-1:0]              bank_pop_data;
+  logic           [ZAM_FILL_LANES-1:0]              held_valid_q;
+  zam_line_addr_t [ZAM_FILL_LANES-1:0]              held_line_addr_q;
+  logic           [ZAM_FILL_LANES-1:0]              arrival;
+  report_t        [ZAM_FILL_LANES-1:0]              report;
+  report_t                                          first;
+  logic                                             queued;
+  logic           [         BANKS-1:0]              push;  // in order
+  report_t        [         BANKS-1:0]              push_report;
+  logic                                             write_bank_q;
+  logic                                             read_bank_q;
+  logic           [         BANKS-1:0]              bank_push_valid;
+  report_t        [         BANKS-1:0]              bank_push_data;
+  logic           [         BANKS-1:0]              bank_pop_valid;
+  logic           [         BANKS-1:0]              bank_pop_ready;
+  report_t        [         BANKS-1:0]              bank_pop_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Room follows from the bound above and is checked by assertion.
-  logic     [         BANKS-1:0]              bank_push_ready;
-  logic     [         BANKS-1:0][COUNT_W-1:0] bank_count;
+  logic           [         BANKS-1:0]              bank_push_ready;
+  logic           [         BANKS-1:0][COUNT_W-1:0] bank_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       out_valid;
-  report_t                                    out;
-  logic                                       err_valid_q;
-  zam_err_t                                   err_q;
+  logic                                             out_valid;
+  report_t                                          out;
+  logic                                             err_valid_q;
+  zam_err_t                                         err_q;
+
+  // HELD REPORTS
+  // The poison bits of a report come one cycle after its valid and address.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+    end else begin
+      held_valid_q <= held_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_line_addr_q <= held_line_addr_i;
+  end
 
   // REPORTS
   // The logged word is the first word of the first poisoned beat.
   for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_lane
-    assign arrival[lane] = held_valid_i[lane] && (held_poison_i[lane] != '0);
-    assign report[lane].line_addr = held_line_addr_i[lane];
+    assign arrival[lane] = held_valid_q[lane] && (held_poison_i[lane] != '0);
+    assign report[lane].line_addr = held_line_addr_q[lane];
     assign report[lane].word = held_poison_i[lane][0] ?
         ZAM_WORD_IDX_W'(0) : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT);
   end

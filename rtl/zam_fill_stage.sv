@@ -50,6 +50,11 @@ module zam_fill_stage
   logic [BUFFERS-1:0][ZAM_WORDS_PER_BEAT-1:0] waiting_q;  // words not yet written
   logic [BUFFERS-1:0][ZAM_WORDS_PER_BEAT-1:0][WORD_W-1:0] data_q;
 
+  // LANE REGISTERS
+  logic [ZAM_FILL_LANES-1:0][ZAM_WORDS_PER_BEAT*WORD_W-1:0] lane_data_q;
+  logic [ZAM_FILL_LANES-1:0] write_valid_q;
+  logic [ZAM_FILL_LANES-1:0][INDEX_W-1:0] write_index_q;
+
   // WORD ON OFFER PER BANK
   logic [ZAM_WORDS-1:0] offer_valid_q;
   logic [ZAM_WORDS-1:0][INDEX_W-1:0] offer_index_q;
@@ -284,7 +289,32 @@ module zam_fill_stage
         beat_q[alloc_index[lane]] <= beat_index_i[lane];
         go_q[alloc_index[lane]] <= alloc_go[lane];
         waiting_q[alloc_index[lane]] <= '1;
-        data_q[alloc_index[lane]] <= beat_data_i[lane];
+      end
+    end
+  end
+
+  // BEAT DATA
+  // The data is written one cycle after its buffer is picked, so the lane
+  // pins end at one register each and not at every buffer. The offer of a
+  // word is registered from the buffer state, so the word reaches a bank two
+  // cycles after its beat at the earliest, after the write.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      write_valid_q <= '0;
+    end else begin
+      write_valid_q <= beat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_data_q   <= beat_data_i;
+    write_index_q <= alloc_index;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      if (write_valid_q[lane]) begin
+        data_q[write_index_q[lane]] <= lane_data_q[lane];
       end
     end
   end

@@ -116,12 +116,12 @@ module zam_lb_directory
 
   // HELD POISON
   // A held report is registered before its slot is decoded, because the slot
-  // comes from the fill tag through the MSHR file late in the cycle. The
-  // poison bits are written in the cycle after the last beat, and the slot
-  // is never reported ready before the cycle after that.
-  logic      [ZAM_FILL_LANES-1:0]                held_valid_q;
-  zam_slot_t [ZAM_FILL_LANES-1:0]                held_slot_q;
-  logic      [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] held_poison_q;
+  // comes from the fill tag through the MSHR file late in the cycle. Its
+  // poison bits arrive one cycle after it and are written as they arrive,
+  // in the cycle after the last beat. The slot is never reported ready
+  // before the cycle after that.
+  logic      [ZAM_FILL_LANES-1:0] held_valid_q;
+  zam_slot_t [ZAM_FILL_LANES-1:0] held_slot_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -132,8 +132,7 @@ module zam_lb_directory
   end
 
   always_ff @(posedge clk_i) begin
-    held_slot_q   <= held_slot_i;
-    held_poison_q <= held_poison_i;
+    held_slot_q <= held_slot_i;
   end
 
   // SLOT STATE
@@ -167,7 +166,7 @@ module zam_lb_directory
 
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
       if (held_valid_q[lane]) begin
-        poison_d[held_slot_q[lane]] = held_poison_q[lane];
+        poison_d[held_slot_q[lane]] = held_poison_i[lane];
       end
     end
 

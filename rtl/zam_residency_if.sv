@@ -9,7 +9,7 @@ interface zam_residency_if
   // last fill beat accepted, the unit holds the line, one report per fill lane
   logic [ZAM_FILL_LANES-1:0]                 held_valid;
   zam_slot_t [ZAM_FILL_LANES-1:0]            held_slot;
-  logic [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0]  held_poison;
+  logic [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0]  held_poison;  // one cycle after held_valid
 
   // all eight words are in the banks
   logic                  ready_valid;

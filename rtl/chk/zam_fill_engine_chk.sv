@@ -6,7 +6,8 @@ module zam_fill_engine_chk
     parameter int unsigned WB_BUFFERS = 8,
     parameter int unsigned RESERVE = ZAM_RECALLS,
     parameter int unsigned SNAPSHOTS = 2,  // candidate sets of victim choice
-    parameter int unsigned TABLE_COUNT_W = $clog2(ZAM_WB_ENTRIES + 1)
+    parameter int unsigned TABLE_COUNT_W = $clog2(ZAM_WB_ENTRIES + 1),
+    parameter int unsigned STAGE_INDEX_W = $clog2(FILL_BUFFERS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,36 +51,42 @@ module zam_fill_engine_chk
     input logic      [     ZAM_MSHR_W-1:0]                      lrd0_tag_i,
     input logic                                                 lrd0_beat_i,
     input logic                                                 lrd0_poison_i,
+    input logic      [     ZAM_BEAT_W-1:0]                      lrd0_data_i,
     input logic                                                 lrd1_valid_i,
     input logic                                                 lrd1_ready_o,
     input logic      [     ZAM_MSHR_W-1:0]                      lrd1_tag_i,
     input logic                                                 lrd1_beat_i,
     input logic                                                 lrd1_poison_i,
+    input logic      [     ZAM_BEAT_W-1:0]                      lrd1_data_i,
     input logic      [      ZAM_MSHRS-1:0]                      mshr_valid,
     input zam_slot_t [      ZAM_MSHRS-1:0]                      mshr_slot,
     input logic      [      ZAM_MSHRS-1:0]                      mshr_beat0,
     input logic      [    ZAM_RECALLS-1:0]                      recall_block_valid_i,
     input logic      [    ZAM_RECALLS-1:0][ZAM_LINE_ADDR_W-1:0] recall_block_addr_i,
     input logic      [   FILL_BUFFERS-1:0]                      stage_valid,
+    input logic      [ ZAM_FILL_LANES-1:0]                      stage_write_valid,
+    input logic      [ ZAM_FILL_LANES-1:0][  STAGE_INDEX_W-1:0] stage_write_index,
+    input logic      [      ZAM_WORDS-1:0][  STAGE_INDEX_W-1:0] stage_offer_index,
     input logic                                                 candidate_valid,
     input logic                                                 candidate_recalled,
 
     // BANKS
-    input logic           [  ZAM_WORDS-1:0] fill_valid,
-    input zam_slot_t      [  ZAM_WORDS-1:0] fill_slot,
-    input logic           [  ZAM_WORDS-1:0] fill_ready,
-    input logic           [  ZAM_WORDS-1:0] read_valid,
-    input zam_slot_t      [  ZAM_WORDS-1:0] read_slot,
-    input zam_line_addr_t [  ZAM_WORDS-1:0] read_line_addr,
-    input logic           [  ZAM_WORDS-1:0] read_ready,
-    input logic           [  ZAM_WORDS-1:0] data_valid,
-    input zam_slot_t      [  ZAM_WORDS-1:0] data_slot,
-    input logic           [  ZAM_WORDS-1:0] read_expected,
-    input logic           [  ZAM_SLOTS-1:0] readout_pending,
-    input logic                             forced_read_wait,
-    input logic                             forced_fill_wait,
-    input logic           [ZAM_RECALLS-1:0] force_valid,
-    input zam_slot_t      [ZAM_RECALLS-1:0] force_slot,
+    input logic           [  ZAM_WORDS-1:0]                 fill_valid,
+    input zam_slot_t      [  ZAM_WORDS-1:0]                 fill_slot,
+    input logic           [  ZAM_WORDS-1:0][ZAM_WORD_W-1:0] fill_data,
+    input logic           [  ZAM_WORDS-1:0]                 fill_ready,
+    input logic           [  ZAM_WORDS-1:0]                 read_valid,
+    input zam_slot_t      [  ZAM_WORDS-1:0]                 read_slot,
+    input zam_line_addr_t [  ZAM_WORDS-1:0]                 read_line_addr,
+    input logic           [  ZAM_WORDS-1:0]                 read_ready,
+    input logic           [  ZAM_WORDS-1:0]                 data_valid,
+    input zam_slot_t      [  ZAM_WORDS-1:0]                 data_slot,
+    input logic           [  ZAM_WORDS-1:0]                 read_expected,
+    input logic           [  ZAM_SLOTS-1:0]                 readout_pending,
+    input logic                                             forced_read_wait,
+    input logic                                             forced_fill_wait,
+    input logic           [ZAM_RECALLS-1:0]                 force_valid,
+    input zam_slot_t      [ZAM_RECALLS-1:0]                 force_slot,
 
     // WRITE-BACK STAGING
     input logic      [ ZAM_WORDS-1:0][WB_BUFFERS-1:0] wb_grant,
@@ -477,7 +484,8 @@ module zam_fill_engine_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(lrd_accept) <= stage_free);
 
   // HELD REPORTS
-  // Every last beat is reported on its own lane in the cycle it is accepted.
+  // Every last beat is reported on its own lane in the cycle it is accepted,
+  // and the poison bits of the report follow in the next cycle.
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
       if (lrd_accept[lane] && !lrd_beat[lane]) begin
@@ -487,13 +495,24 @@ module zam_fill_engine_chk
   end
 
   for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held
+    logic poison_due_q;  // a held report in the last cycle
+    logic [ZAM_BEATS-1:0] poison_expected_q;
+
+    always_ff @(posedge clk_i) begin
+      poison_due_q <= rst_ni && held_valid[lane];
+      poison_expected_q <= {lrd_poison[lane], beat0_poison_q[lrd_tag[lane]]};
+    end
+
     a_held_on_last_beat :
     assert property (@(posedge clk_i) disable iff (!rst_ni) held_valid[lane] == lrd_last[lane]);
 
     a_held_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held_valid[lane] |-> held_slot[lane] == mshr_slot[lrd_tag[lane]]
-        && held_poison[lane] == {lrd_poison[lane], beat0_poison_q[lrd_tag[lane]]});
+        held_valid[lane] |-> held_slot[lane] == mshr_slot[lrd_tag[lane]]);
+
+    a_held_poison_next_cycle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        poison_due_q |-> held_poison[lane] == poison_expected_q);
   end
 
   a_held_slots_differ :
@@ -564,6 +583,48 @@ module zam_fill_engine_chk
         read_valid[bank] && read_ready[bank] ##2 1'b1 |-> data_slot[bank] == $past(
         read_slot[bank], 2
     ));
+  end
+
+  // STAGED WORDS
+  // Every word offered to a bank is the word of its beat as the lane
+  // delivered it. Staging writes a beat's data one cycle after the beat, so
+  // no buffer may be offered while that write is still due.
+  logic [ZAM_FILL_LANES-1:0][ZAM_BEAT_W-1:0] lrd_data;
+  logic [ZAM_SLOTS-1:0][ZAM_BEATS-1:0][ZAM_BEAT_W-1:0] beat_data_q;
+
+  assign lrd_data = {lrd1_data_i, lrd0_data_i};
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+      if (lrd_accept[lane]) begin
+        beat_data_q[mshr_slot[lrd_tag[lane]]][lrd_beat[lane]] <= lrd_data[lane];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_staged_word
+    localparam int unsigned HALF = bank / ZAM_WORDS_PER_BEAT;
+    localparam int unsigned WORD = bank % ZAM_WORDS_PER_BEAT;
+    logic write_due;
+    logic [ZAM_WORD_W-1:0] beat_word;
+
+    assign beat_word = beat_data_q[fill_slot[bank]][HALF][WORD*ZAM_WORD_W+:ZAM_WORD_W];
+
+    always_comb begin
+      write_due = 1'b0;
+      for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
+        if (stage_write_valid[lane] && stage_write_index[lane] == stage_offer_index[bank]) begin
+          write_due = 1'b1;
+        end
+      end
+    end
+
+    a_offer_after_data_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fill_valid[bank] |-> !write_due);
+
+    a_fill_word_of_beat :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fill_valid[bank] |-> fill_data[bank] == beat_word);
   end
 
   // FORCED SLOTS
@@ -1371,21 +1432,27 @@ bind zam_fill_engine zam_fill_engine_chk #(
     .lrd0_tag_i           (lrd0_tag_i),
     .lrd0_beat_i          (lrd0_beat_i),
     .lrd0_poison_i        (lrd0_poison_i),
+    .lrd0_data_i          (lrd0_data_i),
     .lrd1_valid_i         (lrd1_valid_i),
     .lrd1_ready_o         (lrd1_ready_o),
     .lrd1_tag_i           (lrd1_tag_i),
     .lrd1_beat_i          (lrd1_beat_i),
     .lrd1_poison_i        (lrd1_poison_i),
+    .lrd1_data_i          (lrd1_data_i),
     .mshr_valid           (mshr_valid),
     .mshr_slot            (mshr_slot),
     .mshr_beat0           (mshr_beat0),
     .recall_block_valid_i (recall_block_valid_i),
     .recall_block_addr_i  (recall_block_addr_i),
     .stage_valid          (u_stage.valid_q),
+    .stage_write_valid    (u_stage.write_valid_q),
+    .stage_write_index    (u_stage.write_index_q),
+    .stage_offer_index    (u_stage.offer_index_q),
     .candidate_valid      (u_mshr.candidate_valid_q),
     .candidate_recalled   (u_mshr.candidate_recalled),
     .fill_valid           (bank.fill_valid),
     .fill_slot            (bank.fill_slot),
+    .fill_data            (bank.fill_data),
     .fill_ready           (bank.fill_ready),
     .read_valid           (bank.read_valid),
     .read_slot            (bank.read_slot),

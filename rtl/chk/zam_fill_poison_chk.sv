@@ -27,13 +27,28 @@ module zam_fill_poison_chk
       (bank_push_valid & ~bank_push_ready) == '0);
 
   // ONE REPORT PER POISONED FILL, IN ARRIVAL ORDER
-  // Lane 0 comes ahead of lane 1 within a cycle.
+  // Lane 0 comes ahead of lane 1 within a cycle. The poison bits of a held
+  // report arrive one cycle after its valid and address.
+  logic [ZAM_FILL_LANES-1:0] held_valid_q;
+  zam_line_addr_t [ZAM_FILL_LANES-1:0] held_line_addr_q;
   logic [ZAM_FILL_LANES-1:0] arrival;
   report_t expected[$];
   report_t arrived;
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+    end else begin
+      held_valid_q <= held_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_line_addr_q <= held_line_addr_i;
+  end
+
   for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_lane
-    assign arrival[lane] = held_valid_i[lane] && (held_poison_i[lane] != '0);
+    assign arrival[lane] = held_valid_q[lane] && (held_poison_i[lane] != '0);
   end
 
   /* verilator lint_off BLKSEQ */
@@ -61,7 +76,7 @@ module zam_fill_poison_chk
       end
       for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
         if (arrival[lane]) begin
-          arrived.line_addr = held_line_addr_i[lane];
+          arrived.line_addr = held_line_addr_q[lane];
           arrived.word = held_poison_i[lane][0] ? '0 : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT);
           expected.push_back(arrived);
         end

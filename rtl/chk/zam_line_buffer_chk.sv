@@ -310,8 +310,9 @@ module zam_line_buffer_chk
   a_held_slots_differ :
   assert property (&held_valid_i |-> held_slot_i[0] != held_slot_i[1]);
 
-  // The directory writes the poison of a held line one cycle late, so the
-  // line must not turn valid in the cycle of its last beat or the next one.
+  // The poison bits of a held line reach the directory one cycle after the
+  // report and are written then, so the line must not turn valid in the
+  // cycle of its last beat or the next one.
   for (genvar lane = 0; lane < ZAM_FILL_LANES; lane++) begin : g_held_ready
     a_ready_after_held_poison :
     assert property (held_valid_i[lane]

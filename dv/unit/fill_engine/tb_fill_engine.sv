@@ -290,6 +290,8 @@ module tb_fill_engine #(
   line_data_t fill_data[ZAM_SLOTS];
   logic [ZAM_BEATS-1:0] fill_poison[ZAM_SLOTS];
   bit held_seen[ZAM_SLOTS];
+  bit held_poison_due[2];  // the poison of last cycle's held report comes now
+  logic [ZAM_BEATS-1:0] held_poison_expected[2];
 
   // LLC MODEL
   line_data_t llc_data[zam_line_addr_t];
@@ -353,6 +355,11 @@ module tb_fill_engine #(
   int reuse_checks;
   int beats_before_readout;
   int paired_held;  // cycles with a last beat on both lanes
+  int paired_one_poison;  // of those, cycles with exactly one poisoned fill
+  int back_to_back;  // last beats whose beat 0 came on the lane in the cycle before
+  int back_to_back_poison;  // of those, fills with beat 0 poisoned
+  int forces_after_last_beat;  // forces that start in the cycle after the last beat
+  int ready_gap_min;  // fewest cycles from a last beat to its ready report
   int burst_count;  // ReadUniques of the current group of paired fills
   int burst_release;  // cycle the group's last beats are due
 
@@ -518,6 +525,7 @@ module tb_fill_engine #(
       receiving[lane]  = 1'b0;
       second_due[lane] = 1'b0;
     end
+    held_poison_due = '{default: 1'b0};
     lrq_waiting = 1'b0;
     reuse_due   = -1;
     reuse_tag.delete();
@@ -761,15 +769,21 @@ module tb_fill_engine #(
     if (chance(knobs.recall_percent)) start_recall();
 
     // forced slot, as a recall of a staged line would name it
+    // Every other force looks first for a slot whose last beat was taken in
+    // the previous cycle, while its data is still on the way into staging.
     if (!forcing && chance(knobs.force_percent)) begin
       int start = $urandom_range(ZAM_SLOTS - 1);
-      for (int offset = 0; offset < ZAM_SLOTS; offset++) begin
-        int slot = (start + offset) % ZAM_SLOTS;
-        if (in_fill[slot] && held_seen[slot]) begin
-          forcing = 1'b1;
-          forced_slot = slot;
-          force_start = cycle;
-          break;
+      for (int pass = forced_count % 2; pass < 2 && !forcing; pass++) begin
+        for (int offset = 0; offset < ZAM_SLOTS; offset++) begin
+          int slot = (start + offset) % ZAM_SLOTS;
+          bit just_held = beat_cycle[slot][1] == cycle - 1;
+          if (in_fill[slot] && held_seen[slot] && (pass == 1 || just_held)) begin
+            forcing = 1'b1;
+            forced_slot = slot;
+            force_start = cycle;
+            if (just_held) forces_after_last_beat++;
+            break;
+          end
         end
       end
     end
@@ -832,7 +846,8 @@ module tb_fill_engine #(
       end else begin
         lrd_tag[lane] = ZAM_MSHR_W'($urandom());
         lrd_beat[lane] = 1'($urandom());
-        lrd_data[lane] = '0;
+        // a pattern that changes every cycle, drawn without the random stream
+        lrd_data[lane] = {(ZAM_BEAT_W / 32) {32'(cycle) * 32'h9e37_79b9 + 32'(lane)}};
         lrd_poison[lane] = 1'($urandom());
       end
       lwr_ready[lane] = chance(knobs.lwr_ready_percent);
@@ -1133,8 +1148,23 @@ module tb_fill_engine #(
         if (lrd_valid[lane] && !lrd_ready[lane]) stalled_beats++;
       end
     end
+    // the poison bits of a held report follow one cycle after it
+    for (int lane = 0; lane < 2; lane++) begin
+      if (held_poison_due[lane]) begin
+        check(res_if.held_poison[lane] == held_poison_expected[lane], $sformatf(
+              "held poison %b on lane %0d, expected %b", res_if.held_poison[lane], lane,
+              held_poison_expected[lane]));
+      end
+      held_poison_due[lane] = 1'b0;
+    end
+
     reuse_tag.delete();
-    if (lrd_valid == 2'b11 && lrd_ready == 2'b11 && lrd_beat == 2'b11) paired_held++;
+    if (lrd_valid == 2'b11 && lrd_ready == 2'b11 && lrd_beat == 2'b11) begin
+      paired_held++;
+      if ((requests[lrd_tag[0]].poison != '0) != (requests[lrd_tag[1]].poison != '0)) begin
+        paired_one_poison++;
+      end
+    end
     for (int lane = 0; lane < 2; lane++) begin
       int tag;
       int slot;
@@ -1160,7 +1190,12 @@ module tb_fill_engine #(
         // the line is held from this cycle, reported on the lane of its last beat
         check(res_if.held_valid[lane] && res_if.held_slot[lane] == zam_slot_t'(slot), $sformatf(
               "no held report for slot %0d on lane %0d", slot, lane));
-        check(res_if.held_poison[lane] == fill_poison[slot], "held poison");
+        held_poison_due[lane] = 1'b1;
+        held_poison_expected[lane] = fill_poison[slot];
+        if (beat_cycle[slot][0] == cycle - 1) begin
+          back_to_back++;
+          if (fill_poison[slot][0]) back_to_back_poison++;
+        end
         check(in_fill[slot] && !held_seen[slot], "held twice");
         held_seen[slot]   = 1'b1;
         slot_poison[slot] = fill_poison[slot];
@@ -1242,6 +1277,10 @@ module tb_fill_engine #(
       bit same = 1'b1;
       check(in_fill[slot] && words_written[slot] == '1 && held_seen[slot],
             "ready before all words");
+      // the directory writes the fill's poison in the cycle after the last beat
+      check(cycle - beat_cycle[slot][1] >= 3, $sformatf(
+            "slot %0d ready %0d cycles after its last beat", slot, cycle - beat_cycle[slot][1]));
+      if (cycle - beat_cycle[slot][1] < ready_gap_min) ready_gap_min = cycle - beat_cycle[slot][1];
       for (int bank = 0; bank < ZAM_WORDS; bank++) begin
         if (bank_mem[bank][slot] != fill_data[slot][bank*ZAM_WORD_W+:ZAM_WORD_W]) same = 1'b0;
       end
@@ -1843,6 +1882,11 @@ module tb_fill_engine #(
     forced_read_seen = 1'b0;
     forced_fill_seen = 1'b0;
     paired_held = 0;
+    paired_one_poison = 0;
+    back_to_back = 0;
+    back_to_back_poison = 0;
+    forces_after_last_beat = 0;
+    ready_gap_min = 1000;
     burst_count = 0;
     burst_release = 0;
     measuring = 1'b0;
@@ -2005,6 +2049,14 @@ module tb_fill_engine #(
     check(poison_reports > 10 && paired_poison > 0, $sformatf(
           "%0d poison reports, %0d cycles with poisoned last beats on both lanes", poison_reports,
           paired_poison));
+    check(paired_one_poison > 10, $sformatf(
+          "only %0d cycles with last beats on both lanes and one of them poisoned",
+          paired_one_poison));
+    check(back_to_back > 1000 && back_to_back_poison > 10, $sformatf(
+          "%0d fills with both beats in consecutive cycles, %0d with beat 0 poisoned",
+          back_to_back, back_to_back_poison));
+    check(forces_after_last_beat > 5, $sformatf(
+          "only %0d forces in the cycle after the last beat", forces_after_last_beat));
     check(reuse_checks > 100, "MSHR reuse never checked");
     check(beats_before_readout > 10, "no fill beat arrived before its victim readout");
     check(hold_grants > 100 && next_grants > 1000, $sformatf(
@@ -2042,6 +2094,11 @@ module tb_fill_engine #(
              " %0d cycles with a last beat on both lanes", paired_held);
     $display("%0d poison reports, %0d cycles with two, at most %0d waiting", poison_reports,
              paired_poison, poison_backlog_max);
+    $display("%0d cycles with last beats on both lanes and one poisoned,", paired_one_poison,
+             " %0d fills with back-to-back beats, %0d of them with beat 0 poisoned,",
+             back_to_back, back_to_back_poison,
+             " %0d forces in the cycle after the last beat,", forces_after_last_beat,
+             " ready at the earliest %0d cycles after the last beat", ready_gap_min);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_fill_engine failed");
     $finish;

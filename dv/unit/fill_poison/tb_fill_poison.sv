@@ -74,6 +74,9 @@ module tb_fill_poison;
   zam_line_addr_t mshr_line[ZAM_MSHRS];
   logic [ZAM_BEATS-1:0] mshr_poison[ZAM_MSHRS];
   zam_line_addr_t next_line;
+  logic [ZAM_FILL_LANES-1:0] last_valid;  // held reports of the previous cycle
+  zam_line_addr_t last_line[ZAM_FILL_LANES];
+  logic [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] last_poison;
   int poison_percent;
   bit beat_one_only;
   bit balance_lanes;  // new fills go to the lane with fewer
@@ -97,9 +100,11 @@ module tb_fill_poison;
   endfunction
 
   // ONE CYCLE
-  // Inputs change and outputs are compared at the falling edge. The model
-  // sends one report per cycle while any is waiting, and none before the
-  // cycle after its last beat.
+  // Inputs change and outputs are compared at the falling edge. The poison
+  // bits of a held report are driven one cycle after its valid and address,
+  // and random bits in a cycle that follows no report. A report counts as
+  // arrived with its poison. The model sends one report per cycle while any
+  // is waiting, and none before the cycle after its arrival.
   task automatic step(logic [ZAM_FILL_LANES-1:0] valid, zam_line_addr_t line[ZAM_FILL_LANES],
                       logic [ZAM_FILL_LANES-1:0][ZAM_BEATS-1:0] poison);
     bit      report_valid;
@@ -109,21 +114,21 @@ module tb_fill_poison;
     held_valid = valid;
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
       held_line_addr[lane] = line[lane];
-      held_poison[lane] = poison[lane];
+      held_poison[lane] = last_valid[lane] ? last_poison[lane] : ZAM_BEATS'($urandom());
     end
 
     report_valid = 1'b0;
     if (rst_n) begin
       arrivals = 0;
       for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
-        if (valid[lane] && poison[lane] != '0) arrivals++;
+        if (last_valid[lane] && last_poison[lane] != '0) arrivals++;
       end
       if (expected.size() == int'(BACKLOG_BOUND) - 1 && arrivals == 2) full_pair_cycles++;
 
       for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
-        if (valid[lane] && poison[lane] != '0) begin
-          report.line_addr = line[lane];
-          report.word = poison[lane][0] ? '0 : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT);
+        if (last_valid[lane] && last_poison[lane] != '0) begin
+          report.line_addr = last_line[lane];
+          report.word = last_poison[lane][0] ? '0 : ZAM_WORD_IDX_W'(ZAM_WORDS_PER_BEAT);
           expected.push_back(report);
           reports_in++;
         end
@@ -136,6 +141,9 @@ module tb_fill_poison;
             "stimulus leaves %0d reports queued", expected.size()));
       if (expected.size() > most_queued) most_queued = expected.size();
     end
+    last_valid = rst_n ? valid : '0;
+    last_line = line;
+    last_poison = poison;
 
     @(negedge clk);
     cycle++;
@@ -257,6 +265,7 @@ module tb_fill_poison;
     end
     repeat (ZAM_MSHRS / ZAM_FILL_LANES) fill_cycle(0, 100, FIRST_BEATS);
     repeat (ZAM_MSHRS / ZAM_FILL_LANES) fill_cycle(0, 100, LAST_BEATS);
+    idle(1);  // poison of the last pair
     check(most_queued == int'(BACKLOG_BOUND), $sformatf(
           "back-to-back pairs queue %0d reports, expected %0d", most_queued, BACKLOG_BOUND));
     check(full_pair_cycles > full_pairs_before, "no pair arrives with 15 queued");
@@ -293,8 +302,8 @@ module tb_fill_poison;
     beat_one_only = 1'b0;
   endtask
 
-  // Reset comes with reports queued, and both lanes deliver a poisoned last
-  // beat in the first cycle after it.
+  // Reset comes with reports queued and a held report in its first cycle,
+  // and both lanes deliver a poisoned last beat in the first cycle after it.
   task automatic reset_with_reports();
     zam_line_addr_t line[ZAM_FILL_LANES];
 
@@ -337,6 +346,9 @@ module tb_fill_poison;
     held_valid = '0;
     held_line_addr = '0;
     held_poison = '0;
+    last_valid = '0;
+    last_line = '{default: '0};
+    last_poison = '0;
     next_line = zam_line_addr_t'({$urandom(), $urandom()});
     poison_percent = 0;
     beat_one_only = 1'b0;

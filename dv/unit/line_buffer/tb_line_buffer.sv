@@ -946,7 +946,8 @@ module tb_line_buffer;
     for (int lane = 0; lane < ZAM_FILL_LANES; lane++) begin
       res_if.held_valid[lane]  = ev_held[lane];
       res_if.held_slot[lane]   = zam_slot_t'(ev_held_slot[lane]);
-      res_if.held_poison[lane] = ev_held_poison[lane];
+      // poison of last cycle's report, changing bits when there was none
+      res_if.held_poison[lane] = held_last[lane] ? held_last_poison[lane] : 2'(now + lane);
     end
     res_if.ready_valid = ev_ready;
     res_if.ready_slot = zam_slot_t'(ev_ready_slot);
