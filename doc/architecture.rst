@@ -253,13 +253,17 @@ CLR v is M = NOT v, B = 0. SET v is M = NOT v, B = v. EOR v is M = all ones, B =
 Residency
 =========
 
-Slot states are invalid, need-fill, filling, valid and draining. An MSHR is freed in the cycle the last fill beat is accepted, because the data then sits in fill staging, and a freed MSHR sends the next waiting ReadUnique in the following cycle. The slot becomes valid when all eight words are in the banks. Fill words for a slot wait until its victim readout is complete.
+Slot states are invalid, need-fill, filling, valid and draining. An MSHR is freed in the cycle the last fill beat is accepted, because the beat then holds a buffer in fill staging, and a freed MSHR sends the next waiting ReadUnique in the following cycle. The slot becomes valid when all eight words are in the banks. Fill words for a slot wait until its victim readout is complete.
+
+The fill lanes end at registers, so the 256 data bits of a lane reach one register and not the 16 beat buffers. Fill staging picks a free buffer and writes its slot, beat index and waiting words in the cycle the beat is accepted (t). The beat data goes into a register per lane in t and is written into the picked buffer at the end of t + 1, under the registered pick. Each bank offers a word from a register loaded from the buffer state, so a word is offered in t + 2 at the earliest, after its data is written. The fill engine checker asserts that no buffer is offered while its data write is due, and that every offered word equals the word of its beat as the lane delivered it. Allocation, the room flag behind the lane ready and the order of the offers are those of the accept cycle, so neither MSHR reuse nor the fill rate changes.
 
 The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. The pending-write-back table keeps the address of every line from victim choice or recall readout until its acknowledge. No ReadUnique goes out for a line in the table, nor for a line with a recall between acceptance and response. Write-back staging copies a victim's address from the table when it takes the readout, and the bank reads of that readout carry it for the ECC error log.
 
-Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. The slot of a last beat is read from the MSHR file by the lane tag, late in the cycle, so the directory registers the held report before it decodes the slot and writes the beat poison bits one cycle after the last beat. Nothing reads them earlier, because the slot is filling and not offered to victim choice until it is valid, and fill staging reports it ready three cycles after the last beat at the earliest. The line buffer checker asserts that no slot is reported ready in the cycle of its last beat or the next one.
+Each MSHR keeps the slot and the tag of the line it fills, so the line address of a last beat comes from the MSHR file and not from the directory. The lane poison bits are registered at the input of the MSHR file, and beat 0's bit is written into its MSHR one cycle after the beat. The held report gives its valid bit, slot and line address in the cycle of the last beat (t) and its two poison bits in t + 1, the last beat's bit from the input register and beat 0's from the MSHR. Beat 0 comes in t - 1 at the latest, so its bit is in the MSHR by the end of t. A reused tag takes its next beat 0 in t + 2 at the earliest, because the next ReadUnique goes out in t + 1, so no new bit overwrites the old one before it is read.
 
-A fill with a poisoned beat is logged once, with the first word of its first poisoned beat, one cycle after its last beat at the earliest. Both fill lanes can deliver a last beat in one cycle while the error log takes one error per cycle, so ``zam_fill_poison`` queues the reports in arrival order, lane 0 ahead of lane 1. The queue is two FIFO banks that are written and read in turn, which lets two reports enter in one cycle. A fill takes two beats on one lane and at most 32 are outstanding, so last beats outrun one per cycle by at most 16, and at most 16 reports wait at the end of a cycle. Each bank holds nine, one more than half of that bound, because with 15 waiting the bank being read holds eight and can take the second of two new reports in the cycle it is popped, and the FIFO refuses a push while full even when it is popped. The fill engine checker asserts the bound of 16, and the checker of ``zam_fill_poison`` asserts that no report meets a full bank and that every poisoned fill is logged once, in order.
+The slot of a last beat is read from the MSHR file by the lane tag, late in the cycle, so the directory registers the held valid bit and slot before it decodes the slot. It takes the poison bits as they arrive and writes them at the end of t + 1. Nothing reads them earlier, because the slot is filling and not offered to victim choice until it is valid, and fill staging reports it ready three cycles after the last beat at the earliest. The line buffer checker asserts that no slot is reported ready in the cycle of its last beat or the next one.
+
+A fill with a poisoned beat is logged once, with the first word of its first poisoned beat, two cycles after its last beat at the earliest. ``zam_fill_poison`` registers the valid bit and line address of each held report to meet its poison bits. Both fill lanes can deliver a last beat in one cycle while the error log takes one error per cycle, so ``zam_fill_poison`` queues the reports in arrival order, lane 0 ahead of lane 1. The queue is two FIFO banks that are written and read in turn, which lets two reports enter in one cycle. A fill takes two beats on one lane and at most 32 are outstanding, so last beats outrun one per cycle by at most 16, and at most 16 reports wait at the end of a cycle. Each bank holds nine, one more than half of that bound, because with 15 waiting the bank being read holds eight and can take the second of two new reports in the cycle it is popped, and the FIFO refuses a push while full even when it is popped. The fill engine checker asserts the bound of 16, and the checker of ``zam_fill_poison`` asserts that no report meets a full bank and that every poisoned fill is logged once, in order.
 
 Victim stage
 ------------
@@ -321,7 +325,7 @@ The victim's poison bits go to the pending-write-back table from the snapshot, n
 
 The snapshot bits equal the directory bits in the grant cycle for every way that can be granted, because poison only changes on ways that are masked:
 
-- A fill's poison is written in the cycle after its last beat is accepted (see Residency). The slot is need-fill or filling then, and ``ready_valid`` follows three cycles after the last beat at the earliest, after the words have passed through fill staging.
+- A fill's poison bits reach the directory and are written in the cycle after its last beat is accepted (see Residency). The slot is need-fill or filling then, and ``ready_valid`` follows three cycles after the last beat at the earliest, after the words have passed through fill staging.
 - A double-bit error found by a pass is written at the end of P1. The pass retires four cycles later, and ``free_valid`` needs no pass of the slot at P0 to P4, so the bits are in the directory before the snapshot cycle of a freed way.
 - A release or an allocation clears the bits. A released way is draining and recalled, and an allocated way is blocked in the snapshot as the last grant.
 
