@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each fault below was shown with a concrete case against the architecture, or, for rows 16 to 19, against the pipeline stages of the clock target. Row 20 was found by a directed top-level test written from the specification. Rows 21 and 22 were found by a review of the victim stage with the choice behind both snapshots, and the RTL behaves as the fixed text says. Row 23 was found by a review of the poisoned-fill report queue in the fill engine. Rows 24 and 25 were found by a review of the third append cycle and its merge rule, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test on a registered form of the blocked flags of the pending-write-back table. Row 30 was found by a review of the port gating that keeps ``rst_ni`` off the input paths, and row 31 by a random soak of the whole block. Row 32 is the case that the one-cycle delay of held poison in the directory must cover. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``), the whole-block run (``make synth-hier``) and the unit syntheses (``syn/synth.sh``).
+Each fault below was shown with a concrete case against the architecture, or, for rows 16 to 19, against the pipeline stages of the clock target. Row 20 was found by a directed top-level test written from the specification. Rows 21 and 22 were found by a review of the victim stage with the choice behind both snapshots, and the RTL behaves as the fixed text says. Row 23 was found by a review of the poisoned-fill report queue in the fill engine. Rows 24 and 25 were found by a review of the third append cycle and its merge rule, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test on a registered form of the blocked flags of the pending-write-back table. Row 30 was found by a review of the port gating that keeps ``rst_ni`` off the input paths, and row 31 by a random soak of the whole block. Row 32 is the case that the one-cycle delay of held poison in the directory must cover. Rows 33 to 35 were found by a review of three register moves: the directory's own copy of the lookup address, the recall release one cycle after the handoff, and the fill beat data and poison registered at the fill engine's boundary. The review found no fault in the lookup copy. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``), the whole-block run (``make synth-hier``) and the unit syntheses (``syn/synth.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -106,7 +106,7 @@ Each fault below was shown with a concrete case against the architecture, or, fo
    * - 19
      - Every way of set S is busy, and way 5 has one pass in flight and an empty chain. Op X misses in S and holds in A2. The pass retires in cycle c0, while the snapshot for c1 is registered with way 5 still busy, so X holds again in c1 and ``PERF_SET_FULL_HOLD`` counts a cycle in which a way was free. A drain that releases its way without refill in c0 gives the same one-cycle lag.
      - lost cycle
-     - The tracker marks a slot whose last pass retires (``free_valid``, ``free_slot``) and the fill engine applies the mark, and a fill that completes, to the snapshot as it is registered, so such a way is offered in c1. A drain release is not applied and is still offered one cycle late, which costs one held cycle per recalled way in a full set.
+     - The tracker marks a slot whose last pass retires (``free_valid``, ``free_slot``) and the fill engine applies the mark, and a fill that completes, to the snapshot as it is registered, so such a way is offered in c1. A drain release is not applied and is still offered one cycle late. The release comes one cycle after the write-back handoff, so a recalled way in a full set is first offered in the third cycle after its handoff.
      - Tracker checker (a slot marked free is idle in the next cycle unless an op links into it). Fill engine unit test (freed slots and completed fills, 0.7805 grants per cycle with the ports free and at 90 %). Top-level test ``miss_stream`` (0.774 ops per cycle, 808 set-full hold cycles).
    * - 20
      - 128 WAITs are armed on one word and ``evt_ready_i`` is held low. A store wakes all of them. Two wakes move into the event skid and their entries are freed, so the next two WAITs on the new value are armed although no wake has been accepted. The specification frees an entry only when its wake is accepted on the event channel.
@@ -119,10 +119,10 @@ Each fault below was shown with a concrete case against the architecture, or, fo
      - The append wins. A way appended in the snapshot cycle is registered as busy whatever the free mark.
      - Fill engine unit test (``append_meets_free_case``, with and without the append). Fill engine checker (``a_appended_way_not_granted``).
    * - 22
-     - A recall drains way W and releases it without a refill in cycle r, while a miss waits on W's full set. The Victim stage section said W is offered one cycle after its recall entry is freed, the recall rule masked only an occupied way, and the Recall section ended the mask at the release. The three texts give three different offer cycles.
+     - A recall drains way W and releases it without a refill, while a miss waits on W's full set. The Victim stage section said W is offered one cycle after its recall entry is freed, the recall rule masked only an occupied way, and the Recall section ended the mask at the release. The three texts give three different offer cycles.
      - ambiguous specification, lost cycles
-     - One rule in all three places, as the RTL does it. The recall mask applies only to a way that is not invalid. The snapshot of r still shows W draining, so W is first offered in r+2, while its recall entry still waits for the acknowledge.
-     - Fill engine unit test (``drain_release_case``, no grant up to r+1 and a grant of W in r+2). Top-level test ``miss_stream`` (808 set-full hold cycles, as in row 19).
+     - One rule in all three places, as the RTL does it. The recall mask applies only to a way that is not invalid. The recall hands its write-back over in cycle r and releases W in r+1. The snapshot of r+1 still shows W draining, so W is first offered in r+3, while its recall entry still waits for the acknowledge.
+     - Fill engine unit test (``drain_release_case``, no grant up to r+2 and a grant of W in r+3). Top-level test ``miss_stream`` (808 set-full hold cycles, as in row 19).
    * - 23
      - All 32 MSHRs hold beat 0, and both fill lanes deliver a poisoned last beat in each of 16 cycles while the error log takes one report per cycle. After 15 cycles 15 reports wait, eight in the bank read next and seven in the other. In the 16th cycle the second new report is steered into the bank being read, which is full at the start of the cycle, and the FIFO refuses it although it is popped. The report is lost and ``ERRLOG_OVERFLOW`` ends one low. The design text sized the queue at two banks of eight from a bound of 16 waiting reports.
      - wrong report
@@ -173,3 +173,18 @@ Each fault below was shown with a concrete case against the architecture, or, fo
      - data corruption if the order were broken
      - Fill staging reports a slot ready three cycles after its last beat at the earliest, one cycle more than the delay needs. A release, an allocation or a double-bit error cannot reach a filling slot, so no other poison write meets the delayed one.
      - Line buffer checker ``a_ready_after_held_poison``. Fill engine checker ``a_victim_poison``. Line buffer unit test, whose model writes the poison one cycle after the held report and checks the directory every cycle. Top-level tests with poisoned fills.
+   * - 33
+     - A recall hands its write-back over in cycle r and releases slot S from flops in r+1. Op X on the line hits S in A2 in r, is not held because no release is visible yet, and reaches A3 in r+1. A refill decided at the handoff would free S under X, and X would link to a slot that no longer holds its line. The pipeline model and the recall and fill engine benches still released in r, so neither ``make model`` nor a test reached the new cycle.
+     - missing check
+     - The refill is decided in the release cycle from the tracker's busy bit of the slot, which counts the op in A3. The pipeline model releases one cycle after the handoff with the refill of that cycle and has two new switches, ``REFILL_AT_RELEASE`` and ``ISSUE_WAITS_FOR_RELEASE``. The recall bench models the same release.
+     - Pipeline protocol model in ``make model``, which fails on both switches. Recall engine checker ``a_release_after_handoff``. Recall unit test (an op on the line in the handoff cycle, a handoff in the release cycle of another). Top-level test ``recall_release_append`` (appends in the release cycle and the next, with and without refill). Fill engine unit test (``drain_release_case``).
+   * - 34
+     - The Victim stage, Recall and Residency sections and rows 19 and 22 still gave the release in the handoff cycle, the drained way offered in r+2, the refill decided by the readout and the held report's poison in the cycle of the last beat.
+     - wrong text
+     - The text gives the release one cycle after the handoff, the refill decided at the release, the drained way offered in r+3, and the held poison one cycle after its report with the error log entry two cycles after the last beat at the earliest, as the RTL does.
+     - The tests of rows 19, 22 and 33.
+   * - 35
+     - The lane poison is registered at the MSHR file and beat 0's bit is written into its MSHR one cycle after the beat. Beat 0 of a fill on tag T is poisoned in cycle t-1, the last beat frees T in t, and T takes the next waiting line at the end of t. The held report reads T's beat-0 bit in t+1, after the reload. If loading an MSHR cleared the bit, or a new beat 0 could write it before t+1, the report would be clean and the poisoned line would be served and written back as clean.
+     - data corruption if the order were broken
+     - Only beat 0 writes the bit, and loading an MSHR leaves it. The next ReadUnique on T leaves in t+1, so its beat 0 is taken in t+2 at the earliest and cannot overwrite the bit before it is read. The directory and the error log take the poison bits in t+1.
+     - Fill engine checker ``a_held_poison_next_cycle`` (the reported bits equal the poison of both beats at the pins), which fails on a copy that writes beat 0's bit one cycle late. Fill engine unit test (MSHR reuse in every miss stream, about 80 fills per seed with both beats back to back and beat 0 poisoned). Top-level test ``fill_beats_back_to_back``.
