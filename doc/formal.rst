@@ -34,7 +34,7 @@ Each property is an immediate assertion over the harness state and the ports in 
      - Every release of the tracked barrier is owed by a completion and carries that completion's generation. A completion never finds its own generation still owed. When both generations are owed, the older leaves first.
    * - ``recall_answer``
      - ``zam_recall_engine``
-     - An answer on ``rcs`` for the tracked line needs an unanswered recall of that line on ``rcq``, so each recall gets at most one answer with its own address. While the recall is open, exactly one engine entry holds the line and shows it on ``recall_block_valid_o`` and ``recall_block_addr_o``, so the recall is never lost.
+     - An answer on ``rcs`` for the tracked line needs an unanswered recall of that line on ``rcq``, so each recall gets at most one answer with its own address. While the recall is open, exactly one engine entry holds the line and shows it on ``recall_block_valid_o`` and ``recall_block_addr_o``, so the recall is never lost. Every slot release comes exactly one cycle after a write-back handoff, names the slot of that handoff and carries the tracker's busy bit of the slot in the release cycle as its refill.
    * - ``watch_wake``
      - ``zam_watch_table``
      - A wake from the tracked entry leaves only when the entry is armed, was marked by a write, recall or eviction of its slot after the arm, and had its WAIT response taken. It leaves once, with the requester ID, transaction ID and line address of the arm and the reason of the first mark.
@@ -317,7 +317,7 @@ Each property also has a concurrent SVA version in a checker bound to its unit. 
    * - ``rtl/chk/zam_barrier_release_chk.sv``
      - ``a_release_owed``, ``a_release_older_first``. A clear drops what is owed except a release already offered, and the barrier may complete the same generation again before that release is taken, so up to two releases of one generation are counted.
    * - ``rtl/chk/zam_recall_answer_chk.sv``
-     - ``a_recall_room``, ``a_answer_owed``, ``a_open_held``
+     - ``a_recall_room``, ``a_answer_owed``, ``a_open_held``. The release rule is ``a_release_after_handoff`` in ``rtl/chk/zam_recall_engine_chk.sv``.
    * - ``rtl/chk/zam_watch_wake_chk.sv``
      - ``a_arm_free``, ``a_wake_owed``, ``a_wake_fields``
    * - ``rtl/chk/zam_tracker_order_chk.sv``
