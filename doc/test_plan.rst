@@ -13,6 +13,8 @@ At the end of each test every line still held is evicted or read back, so its fi
 
 A few directed tests aim at single cycles inside the unit that the ports do not show, such as an op reaching the append stage in the cycle after its line's way was allocated or released. Probes in ``dv/tb/zam_tb_coverage.sv`` count these cycles at the unit interfaces of ``zam_top`` and at the fill ports. Such a test sweeps its timing, prints how often each case was reached, and fails when a case was never reached. The probes name RTL signals, so these tests cannot run against a netlist.
 
+The same module also raises a flag for each such event while its cycle lasts. A test reads the flag at the falling edge and can therefore take ``rst_ni`` low in the very next cycle. A reset in the cycle of the event itself is placed from a mark set by the test, at the distance from the mark to the event seen in an earlier round of the same shape. The counters key every reset on the cycle in which ``rst_ni`` falls, so a reset that misses its cycle is not counted.
+
 We label the coverage with the use cases and corners of the requirements:
 
 .. list-table::
@@ -406,6 +408,10 @@ Error, register and reset tests
      - ten resets in random traffic, every valid and ready input kept high through the first reset cycle, pending fills, acknowledges and recalls offered in it
      - no output moves in reset, nothing from before a reset answered after it, registers at reset values, traffic after each reset against the model, every input class held at least once
      - all
+   * - ``reset_in_moved_cycles``
+     - 124 resets, of one cycle and of two to six in turn, each swept from one cycle before to two or three cycles after its event: a recall write-back handoff of an idle line and of a line with three queued adds, a fill beat 0, a last beat and last beats on both lanes in one cycle with poison rotating over the beats, and the first chain queue pop after a set-full hold with six hits queued behind it. A burst of ops, a recall of a line held before the reset and an APB read start in the first cycle after each reset (home node knob ``fence_on_reset``)
+     - no response for an ID in flight at a reset, no write-back of a line held before it, the first-cycle recall answered not present, only lines asked for since the reset held, ``ERRLOG_INFO`` and ``IRQ_STATUS`` zero, the ports as for ``reset_mid_traffic``, the traffic against the model, and each case reached at least twice with each reset length: the handoff cycle, the release cycle after it, the cycle after a beat 0, a last beat, a poisoned beat and a pair of last beats, the pop cycle and the cycle after a pop with an op behind it
+     - U4, U6
    * - ``first_cycle_after_reset``
      - a request offered in the first cycle after resets of one to six cycles, idle and busy
      - accepted in that cycle, ``pready`` high

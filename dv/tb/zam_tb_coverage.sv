@@ -440,4 +440,75 @@ module zam_tb_coverage
       beat_tag_q <= tag;
     end
   end
+
+  // RESET PROBES
+  // The event flags follow the cycle, so a test that reads them at the
+  // falling edge can take rst_ni low in the next cycle. The counters key a
+  // reset on the cycle in which rst_ni falls. The queue head is not valid
+  // in the reset cycle of the units, so an op behind a pop is seen only
+  // when rst_ni falls in the cycle after the pop.
+  logic                      reset_pin_q = 1'b0;
+  logic                      handoff_q;
+  logic [ZAM_FILL_LANES-1:0] first_beat_q;
+  logic [ZAM_FILL_LANES-1:0] last_beat_q;
+  logic [ZAM_FILL_LANES-1:0] poison_beat_q;
+  logic                      pop_q;
+
+  always_comb begin
+    logic [ZAM_FILL_LANES-1:0] accept;
+    logic [ZAM_FILL_LANES-1:0] beat;
+    accept = {
+      tb_top.u_dut.lrd1_valid_i && tb_top.u_dut.lrd1_ready_o,
+      tb_top.u_dut.lrd0_valid_i && tb_top.u_dut.lrd0_ready_o
+    };
+    beat = {tb_top.u_dut.lrd1_beat_i, tb_top.u_dut.lrd0_beat_i};
+    zam_tb_tests::moved_now[zam_tb_tests::MOVED_HANDOFF] = tb_top.u_dut.rst_ni &&
+        tb_top.u_dut.recall_wb_valid && tb_top.u_dut.recall_wb_ready;
+    zam_tb_tests::moved_now[zam_tb_tests::MOVED_FIRST_BEAT] = |(accept & ~beat);
+    zam_tb_tests::moved_now[zam_tb_tests::MOVED_LAST_BEAT] = |(accept & beat);
+    zam_tb_tests::moved_now[zam_tb_tests::MOVED_LAST_PAIR] = &(accept & beat);
+    zam_tb_tests::moved_now[zam_tb_tests::MOVED_POP] = tb_top.u_dut.rst_ni &&
+        tb_top.u_dut.chain_bus.valid && tb_top.u_dut.chain_bus.ready;
+  end
+
+  always @(posedge clk) begin
+    logic                      fall;
+    logic                      handoff;
+    logic                      pop;
+    logic [ZAM_FILL_LANES-1:0] accept;
+    logic [ZAM_FILL_LANES-1:0] beat;
+    logic [ZAM_FILL_LANES-1:0] poison;
+    fall = reset_pin_q && !tb_top.u_dut.rst_ni;
+    handoff = tb_top.u_dut.recall_wb_valid && tb_top.u_dut.recall_wb_ready;
+    pop = tb_top.u_dut.chain_bus.valid && tb_top.u_dut.chain_bus.ready;
+    accept = {
+      tb_top.u_dut.lrd1_valid_i && tb_top.u_dut.lrd1_ready_o,
+      tb_top.u_dut.lrd0_valid_i && tb_top.u_dut.lrd0_ready_o
+    };
+    beat = {tb_top.u_dut.lrd1_beat_i, tb_top.u_dut.lrd0_beat_i};
+    poison = {tb_top.u_dut.lrd1_poison_i, tb_top.u_dut.lrd0_poison_i};
+
+    // recall release
+    if (fall && handoff) zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_HANDOFF]++;
+    if (fall && handoff_q) zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_RELEASE]++;
+
+    // fill beat data and poison
+    if (fall && |first_beat_q) zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_FIRST_BEAT]++;
+    if (fall && |last_beat_q) zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_LAST_BEAT]++;
+    if (fall && |poison_beat_q) zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_POISON_BEAT]++;
+    if (fall && &last_beat_q) zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_LAST_PAIR]++;
+
+    // chain queue pops
+    if (fall && pop) zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_POP]++;
+    if (fall && pop_q && tb_top.u_dut.chain_bus.valid) begin
+      zam_tb_tests::probe_hits[zam_tb_tests::PROBE_RESET_AFTER_POP]++;
+    end
+
+    reset_pin_q <= tb_top.u_dut.rst_ni;
+    handoff_q <= tb_top.u_dut.rst_ni && handoff;
+    first_beat_q <= accept & ~beat;
+    last_beat_q <= accept & beat;
+    poison_beat_q <= accept & poison;
+    pop_q <= tb_top.u_dut.rst_ni && pop;
+  end
 endmodule

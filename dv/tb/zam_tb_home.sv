@@ -6,6 +6,7 @@ class zam_tb_home;
   // KNOBS
   int gap_pct = 0;  // chance of an idle cycle before a new request
   bit keep_log = 1'b1;
+  bit fence_on_reset = 1'b0;  // IDs in flight at every reset are never reused
 
   // OFFER
   zam_tb_op_t queue[$];
@@ -53,6 +54,7 @@ class zam_tb_home;
   endfunction
 
   function void reset();
+    if (fence_on_reset) fence_txns();
     queue.delete();
     offering = 1'b0;
     inject_armed = 1'b0;

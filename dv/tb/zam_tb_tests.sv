@@ -514,6 +514,7 @@ class zam_tb_tests;
       "lookup_after_alloc_release": test_lookup_after_alloc_release();
       "recall_release_append": test_recall_release_append();
       "fill_beats_back_to_back": test_fill_beats_back_to_back();
+      "reset_in_moved_cycles": test_reset_in_moved_cycles();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
