@@ -173,7 +173,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 ``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
 ``zam_lb_directory``                    30,692  458.2        458.2        1,109.1      886.2        1,693.7
 ``zam_fill_victim``                     31,275  597.2        597.2        731.7        746.1        1,423.3
-``zam_recall_engine``                   26,714  257.2        257.2        880.6        713.4        1,356.5
+``zam_recall_engine``                   27,813  344.1        344.1        905.6        623.6        1,154.2
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
 ``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
@@ -199,12 +199,12 @@ abc is given the clock period but not the port delays, so it maps a path from an
 
 - ``zam_tracker``. ``victim.advance`` and ``chain.ready`` come from their own copies of the A2 valid and hit flops, so they do not wait for the end of the buffer tree of the A2 advance signal, which also enables some 700 data flops of A2 and A3. The combiner append, read and close ports and ``perf_ops_o`` come from copies of the A3 valid flop and of the refill read state. Both flops of each pair carry ``(* keep *)``, because Yosys merges equal flops. ``victim.free_valid`` selects the idle flag of the retired slot through a split decode and an OR tree whose levels are kept nets.
 - ``zam_combiner``. The merge decision and the pick of group and member index moved out of ``u_merge`` into ``zam_combiner``, next to the merge ports, and read the open-group table that ``u_merge`` exports. ``zam_combiner_merge`` and ``zam_combiner_split`` carry ``(* keep_hierarchy *)``, so abc maps the decision apart from the fold loop and times it as the critical logic of its module. The flat and hierarchical netlists keep the two modules.
-- ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs pass no set select before ``recall_block_next_o`` and the drain pick.
+- ``zam_recall_engine``. Every slot compares its own tag and decides its own quiet bit, so the directory inputs pass no set select before ``recall_block_next_o`` and the drain pick. The drain pick is a kept submodule, ``zam_recall_drain`` with ``(* keep_hierarchy *)``. Each blocked entry selects the quiet bit of its slot with a one-hot AND-OR, decoded from the entry's registers, and ``residency.drain_slot`` is the AND-OR of the entry slots with the lowest ready entry as select, without an index in between. Entry 0 is selected when no entry is ready, so the port carries the same value as an indexed select in every cycle. The directory state, ``first_pass_owed_i`` and ``inflight_zero_i`` then reach ``residency.drain_slot`` with 372.6 ps or more (9 levels, against 257.2 ps and 11 levels before) and ``residency.drain_valid`` with 395.0 ps or more (against 378.4 ps). The worst path from an input to an output of the unit is now ``dir.state`` to ``recall_block_next_o`` with 344.1 ps (11 levels).
 - ``zam_lb_directory``. The eviction flag has its own set and way decode of ``alloc_slot_i``. The ECC poison update ORs each slot's own beats, and each set applies its own pLRU touches in the old order, so that abc does not match the lookup to the slower update paths from ``alloc_slot_i``. The lookup is a kept submodule, ``zam_lb_lookup`` with ``(* keep_hierarchy *)``. It decodes the set one-hot beside the tag compares and ANDs it into every slot match. The hit is the OR of the 128 matches, and the way is the first hit of the ORs per way, the upper half of the ways only when the lower one misses. abc then maps the lookup for its own delay from the address instead of with the slot updates, and each address bit drives one XNOR per slot. Against the directory with the lookup mapped in the module, the proof below gives 12,703 cells. The address now comes from the directory's copy of the head of the chain queue (Architecture, section Append), so in the unit run (``syn/synth.sh``) the lookup runs from a register to an output, with 886.2 ps to ``lookup_slot_o`` and 894.0 ps to ``lookup_hit_o`` (12 levels each). The worst path from an input to an output is now the eviction flag, ``alloc_slot_i`` to ``evict_valid_o`` with 458.2 ps (8 levels).
 - ``zam_fill_table``. Each of the three line compares (commit, refill and lookup) and its reduction is a kept submodule, ``zam_fill_match`` with ``(* keep_hierarchy *)``, which also decodes the acknowledged entry. The acknowledged entry's block flag, slot and line address are read through one-hot selects instead of muxes on the tag. Without the kept submodules abc maps the flags together with the index encoders and the write enables, in long chains from the ports. Kept wires inside the module are no substitute, because abc does not cut at kept wires.
 - ``zam_fill_stage``. ``room_o`` is chosen by the number of beats taken from thresholds on the registered free count, and ``forced_wait_o`` has its own compare tree per recall entry (280.8 to 378.9 ps with 16-bit words, 439.6 to 456.8 ps with four 64-bit buffers).
 
-Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine, 4,872 for the pending-write-back table with its submodules flattened, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and no make target runs them.
+Each changed unit was proven equal to its previous form with Yosys (``read_slang``, ``flatten``, ``equiv_make``, ``equiv_simple``, ``equiv_induct``, ``equiv_status -assert``), which proves one ``$equiv`` cell for each bit of every output and of every signal of the same name in both, registers included. Every cell was proven: 24,408 for the tracker, 22,347 for the combiner with its register file models as flops, 12,654 for the directory's eviction decode and 12,861 for its lookup, 5,056 for the recall engine's tag compares and 7,191 for its drain pick, 4,872 for the pending-write-back table with its submodules flattened, and 9,169, 5,401 and 12,625 for fill staging with 16 buffers of 16 bits, four buffers and the default size. The proofs are two-valued, and no make target runs them.
 
 The victim choice was restructured for the placed run of the block, whose largest group of failing endpoints (5,003) ran from the victim snapshot through the directory allocation into the directory's poison bits and tags (Whole block, placed). ``zam_fill_victim`` walks each preference class on its own and lets the class flags pick the way, and every node of the walk decides its turn from the candidates below it. The picked way is invalid exactly when the class of invalid ways has a candidate, so the grant and ``victim_valid_o`` come from the class flags and not through the walk. The valid bit is read only with a grant, so it is taken from the class flags alone, also when no way is free. The figures below are of the unit run before the restructure, with the levels from ``synth_report.txt``, and of the unit run of the shipped RTL (``syn/synth.sh``, 31,275 cells), each from the snapshot flops by a timing query on its netlist.
 

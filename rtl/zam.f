@@ -52,6 +52,7 @@ rtl/zam_fill_wb_stage.sv
 rtl/zam_fill_wb_lanes.sv
 rtl/zam_fill_poison.sv
 rtl/zam_fill_engine.sv
+rtl/zam_recall_drain.sv
 rtl/zam_recall_engine.sv
 rtl/zam_barrier.sv
 rtl/zam_watch_table.sv

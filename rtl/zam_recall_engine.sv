@@ -214,32 +214,28 @@ module zam_recall_engine
   assign lookup_ack = ack_seen_q[lookup2_entry_q] || ack_now[lookup2_entry_q];
 
   // DRAIN
-  logic   [  ZAM_SLOTS-1:0] slot_quiet;
-  logic   [ZAM_RECALLS-1:0] drain_ready;
-  entry_t                   drain_index;
-  logic                     drain_found;
-
-  for (genvar slot = 0; slot < ZAM_SLOTS; slot++) begin : g_quiet
-    assign slot_quiet[slot] = (dir.state[slot] == ZAM_SLOT_VALID) && !first_pass_owed_i[slot]
-        && inflight_zero_i[slot];
-  end
+  // The pick is a kept submodule, so abc maps it for its own delay from the
+  // directory state and the tracker counts rather than for area.
+  logic [ZAM_RECALLS-1:0][ZAM_SLOTS-1:0] drain_pick;
+  logic [ZAM_RECALLS-1:0]                drain_grant;
+  logic                                  drain_found;
 
   for (genvar entry = 0; entry < ZAM_RECALLS; entry++) begin : g_drain
-    logic [ZAM_SLOTS-1:0] pick;
-    assign pick = (state_q[entry] == BLOCK) ? ZAM_SLOTS'(1) << slot_q[entry] : '0;
-    assign drain_ready[entry] = |(slot_quiet & pick);
+    assign drain_pick[entry] = (state_q[entry] == BLOCK) ? ZAM_SLOTS'(1) << slot_q[entry] : '0;
   end
 
-  zam_find_first #(
-      .N(ZAM_RECALLS)
-  ) u_drain (
-      .in_i   (drain_ready),
-      .index_o(drain_index),
-      .found_o(drain_found)
+  zam_recall_drain u_drain (
+      .slot_state_i     (dir.state),
+      .first_pass_owed_i(first_pass_owed_i),
+      .inflight_zero_i  (inflight_zero_i),
+      .pick_i           (drain_pick),
+      .slot_i           (slot_q),
+      .grant_o          (drain_grant),
+      .found_o          (drain_found),
+      .slot_o           (residency.drain_slot)
   );
 
   assign residency.drain_valid = rst_ni && drain_found;
-  assign residency.drain_slot  = slot_q[drain_index];
 
   // FORCED WRITE-THROUGH
   // A blocked slot that is not yet valid still has its fill words or its
@@ -495,7 +491,7 @@ module zam_recall_engine
         end
 
         BLOCK: begin
-          if (drain_found && (drain_index == ENTRY_W'(entry))) begin
+          if (drain_grant[entry]) begin
             state_d[entry] = READ;
             requested_d[entry] = '0;
             got_d[entry] = '0;

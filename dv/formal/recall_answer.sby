@@ -6,7 +6,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --top zam_recall_fv zam_pkg.sv zam_bar_if.sv zam_direct_rsp_if.sv zam_evt_if.sv zam_free_if.sv zam_watch_if.sv zam_dir_if.sv zam_bank_if.sv zam_residency_if.sv zam_prio_arb.sv zam_find_first.sv zam_rr_arb.sv zam_fifo.sv zam_rf_1r1w.sv zam_recall_engine.sv zam_recall_fv.sv
+read_slang --no-implicit-memories --top zam_recall_fv zam_pkg.sv zam_bar_if.sv zam_direct_rsp_if.sv zam_evt_if.sv zam_free_if.sv zam_watch_if.sv zam_dir_if.sv zam_bank_if.sv zam_residency_if.sv zam_prio_arb.sv zam_find_first.sv zam_rr_arb.sv zam_fifo.sv zam_rf_1r1w.sv zam_recall_drain.sv zam_recall_engine.sv zam_recall_fv.sv
 prep -top zam_recall_fv
 
 [files]
@@ -24,5 +24,6 @@ prep -top zam_recall_fv
 ../../rtl/lib/zam_rr_arb.sv
 ../../rtl/lib/zam_fifo.sv
 ../../rtl/lib/zam_rf_1r1w.sv
+../../rtl/zam_recall_drain.sv
 ../../rtl/zam_recall_engine.sv
 zam_recall_fv.sv

@@ -12,6 +12,7 @@ files=(
   "$root"/rtl/zam_*_if.sv
   $(sed -e 's/#.*//' "$root/rtl/lib/zam_lib.f" | sed -e "s#^rtl#$root/rtl#")
   $(sed -e 's/#.*//' "$root/rtl/lib/zam_lib_chk.f" | sed -e "s#^rtl#$root/rtl#")
+  "$root/rtl/zam_recall_drain.sv"
   "$root/rtl/zam_recall_engine.sv"
   "$root/rtl/chk/zam_recall_block_chk.sv"
   "$root/rtl/chk/zam_recall_engine_chk.sv"
