@@ -170,22 +170,23 @@ Each layout unit is also synthesized alone (``syn/synth.sh build-<unit> DESIGN_N
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 Unit                                    Cells   Worst (ps)   In to out    In to reg    Reg to out   Reg to reg
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
-``zam_tracker``                         39,193  360.3        360.3        612.4        544.5        752.3
-``zam_lb_directory``                    30,692  458.2        458.2        1,109.1      886.2        1,693.7
+``zam_tracker``                         39,249  362.0        362.0        556.0        533.6        723.3
+``zam_lb_directory``                    30,688  458.2        458.2        1,109.1      886.2        1,693.7
 ``zam_fill_victim``                     31,275  597.2        597.2        731.7        746.1        1,423.3
 ``zam_recall_engine``                   27,813  344.1        344.1        905.6        623.6        1,154.2
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
-``zam_fill_stage`` (16-bit words)       25,150  378.9        378.9        705.8        833.6        1,281.2
+``zam_fill_stage`` (16-bit words)       24,527  397.8        397.8        706.0        779.4        1,280.8
 ``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
-``zam_fill_mshr``                       23,290  394.3        394.3        779.6        1,170.4      897.4
+``zam_fill_mshr``                       22,854  389.7        389.7        828.1        1,057.9      977.1
 ``zam_fill_wb_stage``                   21,162  465.9        465.9        1,125.5      886.3        1,573.1
 ``zam_combiner``                        23,054  363.1        363.1        631.3        981.7        1,176.3
 ``zam_fill_wb_lanes``                   17,237  312.8        312.8        776.7        927.5        1,373.0
-``zam_fill_stage`` (four 64-bit)        14,177  456.8        456.8        945.5        977.2        1,453.9
+``zam_fill_stage`` (four 64-bit)        14,766  471.0        471.0        984.9        991.3        1,547.4
 ``zam_lb_bank_sched``                   9,775   435.6        435.6        1,090.7      1,269.1      1,763.4
+``zam_ingress``                         9,368   529.3        529.3        954.5        1,073.6      1,480.3
 ``zam_fp_alu``                          6,613   316.2        n/a          n/a          n/a          n/a
 ``zam_lb_bank_array``                   5,118   619.0        none         1,125.1      619.0        none
-``zam_fill_poison``                     4,649   722.9        722.9        1,077.4      1,372.8      1,642.4
+``zam_fill_poison``                     4,880   653.0        653.0        1,085.1      1,372.8      1,656.7
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
@@ -299,7 +300,7 @@ Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit. 
 =====================  =======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =====================  =======  ========  ==========  ========  =======  ========  =======
-``zam_tracker``        100,287  0         0           72.3      54.5     494.6     13.7
+``zam_tracker``                         39,249  362.0        362.0        556.0        533.6        723.3
 ``zam_recall_engine``  86,856   0         0           20.6      56.3     459.3     22.1
 ``fill_victim``        80,750   0         0           69.2      135.4    675.1     81.5
 ``fill_wb_stage``      71,576   0         0           353.4     54.8     618.0     21.5
@@ -357,6 +358,12 @@ The resize step after global placement then buffers the block again. Without a f
 The script times the buffered block at WC with placement parasitics (``syn/place_report.tcl``), repairs setup with ``repair_timing`` on that database with an ideal clock (``syn/place_repair.tcl``), legalizes the placement and times it again. Each report gives the cells, the worst and total negative setup slack, the failing endpoints, the twenty worst register-to-register endpoints with their units, and every failing endpoint grouped by the units of its path's start and end. The run time and peak memory of every step follow. The script fails when the flow fails, when a figure or section is missing or when setup slack at WC is negative after the repair. No clock tree is built, so hold is not checked.
 
 The run below (``make place``, NUM_CORES=8) is of an earlier flat netlist (386,007 cells), of the RTL before the response status fix, the registered held reports of the directory, the victim choice from class flags and the kept lookup. It fails.
+
+Three of its worst groups were restructured since, and the shipped RTL has not been placed again:
+
+- ``u_recall_engine`` to ``u_tracker``. The recall engine releases a slot from its own flops one cycle after the write-back handoff (Architecture, section Recall), so no path runs from its entry state through the write pick into the tracker's lookup correction and release clash. The refill bit is still a select of the tracker's busy flops by the registered slot.
+- Inputs to ``u_fill_engine.u_stage``, ``u_fill_engine.u_mshr`` and ``u_line_buffer.u_directory``. Fill staging registers the beat data of each lane before it fans out into the beat buffers, and the MSHR file registers the lane poison (Architecture, section Residency). The lane valid and tag still free the MSHR in the cycle of the last beat, so the tag compares of the MSHR file still start at the ports.
+- The lookup into the directory. The directory looks lines up from its own copy of the head address of the chain queue (Architecture, section Append). The copy loads the head address of the next cycle, which depends on the pop of this cycle, so a path from the tracker's advance through ingress ends at the copy's flops.
 
 ======================================  =============
 Figure                                  Value
