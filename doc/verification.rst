@@ -284,3 +284,12 @@ The third soak ran on the RTL with the registered held report in the directory a
 - ``make soak-fill FILL_SEEDS="41 ... 64" FILL_LENGTH=5`` passes on 18 seeds and ``FILL_SEEDS="31 65 66 67 68 69" FILL_LENGTH=10`` on four. Seeds 41, 45, 46, 48, 50 and 51 at length 5 and 31 and 67 at length 10 miss the bench's 0.78 floor on the miss stream with 90 % of the bank ports, at 0.7787 to 0.7798 per cycle. No assertion fired, and the same seeds give the same figures on the RTL before the directory and victim changes.
 
 The floor misses are a loss in the MSHR file. It picks the next waiting line round-robin over the sets, one line a set per turn. When one set receives a new line every 16 cycles while nine to fourteen other sets have lines waiting, that set's lines wait up to 124 cycles in need-fill, the set fills, the append stage holds on it, and the queue of waiting lines runs empty while MSHRs stand idle. On seed 41 this costs 559 idle MSHR cycles, about 14 fills over the 10,250 cycles of the phase. Letting the set pointer move on only when the winning set has no other waiting line removes it on those seeds, but it lowers the top-level ``miss_stream`` from 0.774 to 0.765 on its CI seed and raises the set-full holds on 16 of 16 seeds, so it is not in the shipped RTL (README, Known issues).
+
+Fourth soak
+-----------
+
+The fourth soak ran on the RTL with the directory's own copy of the lookup address, the recall release one cycle after the handoff and the fill beat data and poison registered at the fill engine's boundary. It differs from the shipped RTL only in the recall drain pick, which was proven equal to that form (Synthesis, section Port paths).
+
+- ``make soak SEEDS="149 ... 160" ROUNDS=300``: all 12 seeds pass, with 522,169 to 552,503 operations, 77 to 101 resets and 11,338 to 13,097 recalls each.
+- ``race_storm`` on seeds 561 to 580, and on seeds 621 to 625 the three boundary tests, ``recall_latency``, ``recall_forced_staging``, ``recall_livelock``, ``miss_stream`` and every test whose name contains ``poison``, ``ecc`` or ``recall`` (36 tests): all 200 runs pass. ``miss_stream`` gives 0.768 to 0.780 ops per cycle and the worst recall write-back is 16 cycles in ``recall_latency`` and 21 to 23 in ``recall_forced_staging``.
+- ``make soak-fill`` on seeds 41 to 64 and 70 to 75 at length 5: the miss stream with 90 % of the bank ports misses the bench's 0.78 floor on seeds 44, 47, 51, 60, 73 and 75, against 7 of the same 30 seeds on the RTL before the register moves with the bench of that RTL. Five of them give 0.7789 to 0.7793 fills per cycle with 77 to 185 held cycles, the set-full loss of the Third soak. Seed 51 gives 0.7740 with 5 held cycles and 5 stalled beats. The fill engine RTL before the boundary registers gives the same 0.7740 on this bench and seed, so the figure follows from the bench's stimulus, whose random draws changed with the bench. We have not traced where that seed loses its fills. No assertion fired in any run.
