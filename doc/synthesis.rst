@@ -191,7 +191,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
 
-Layout costs setup slack that a unit run does not see. Of the units with a unit synthesis and a passing layout (Layout results), ``zam_fill_poison`` lost 11.9 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` 158.5 ps (16-bit words), ``zam_fill_wb_lanes`` 254.6 ps, ``zam_fill_mshr`` 259.6 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps and ``zam_lb_bank_sched`` 302.0 ps. ``zam_fill_wb_stage`` lost 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_recall_engine`` 273.9 ps and ``zam_tracker`` 288.0 ps. ``zam_fill_stage`` with four 64-bit buffers lost 60.5 ps and ``zam_fill_table`` 308.9 ps. ``zam_fill_victim`` lost 539.1 ps, and ``zam_lb_directory`` went from 328.9 ps, in a unit run before its lookup address copy, to -9.2 ps (Units without a pass).
+Layout costs setup slack that a unit run does not see. Of the units whose unit synthesis and passing layout are of the same RTL (Layout results), ``zam_fill_poison`` lost 71.4 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` with 16-bit words 91.9 ps, ``zam_fill_wb_stage`` 112.5 ps, ``zam_fill_stage`` with four 64-bit buffers 136.9 ps, ``zam_combiner`` 203.7 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_lb_directory`` 265.2 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps, ``zam_lb_bank_sched`` 302.0 ps, ``zam_fill_table`` 308.9 ps, ``zam_ingress`` 314.2 ps and ``zam_fill_victim`` 472.7 ps. ``zam_recall_engine`` lost 323.1 ps.
 
 Port paths
 ----------
@@ -295,32 +295,31 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit. All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and four or eight threads, on eight cores, at most two at a time and beside unit syntheses and tests at the lowest priority.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit. All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and three to eight threads, on eight cores, at most two at a time and beside unit syntheses and tests at the lowest priority.
 
 =====================  =======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =====================  =======  ========  ==========  ========  =======  ========  =======
-``zam_tracker``                         39,249  362.0        362.0        556.0        533.6        723.3
-``zam_recall_engine``  86,856   0         0           20.6      56.3     459.3     22.1
-``fill_victim``        80,750   0         0           69.2      135.4    675.1     81.5
+``zam_recall_engine``  89,936   0         0           21.0      60.0     439.3     23.6
+``lb_directory``       88,116   0         0           193.0     89.8     533.2     42.3
+``fill_victim``        80,430   0         0           124.5     128.1    683.0     82.7
 ``fill_wb_stage``      71,576   0         0           353.4     54.8     618.0     21.5
 ``lb_rmw``             70,122   0         0           144.4     50.3     541.6     17.1
-``fill_mshr``          68,629   0         0           134.7     94.5     459.4     41.7
 ``zam_combiner``       62,940   0         0           159.4     83.3     528.1     19.4
-``fill_stage``         59,363   0         0           220.4     85.7     560.8     37.8
+``fill_stage``         58,587   0         0           305.9     85.7     599.4     38.7
 ``fill_table``         56,721   0         0           88.6      92.9     474.3     41.0
 ``fill_wb_lanes``      56,409   0         0           58.2      99.9     542.0     43.4
 ``zam_response``       45,897   0         0           301.3     85.8     573.6     18.9
 ``zam_watch_table``    45,843   0         0           108.6     92.8     751.9     40.9
-``fill_stage_wide``    36,622   0         0           396.3     93.6     636.4     41.5
+``fill_stage_wide``    38,667   0         0           334.1     86.6     603.7     45.3
 ``zam_lb_bank_sched``  35,369   0         0           133.6     78.0     504.6     34.7
 ``zam_barrier``        33,910   0         0           51.9      93.0     734.2     13.8
 ``lb_bank_array``      33,343   0         0           456.2     115.9    899.6     75.2
-``zam_ingress``        26,732   0         0           653.2     93.4     779.3     39.7
+``zam_ingress``        25,181   0         0           215.1     93.9     556.8     41.5
 ``zam_fp_alu``         15,946   0         0           44.0      90.8     841.6     39.7
 ``zam_int_alu``        15,929   0         0           6.5       301.5    443.7     255.5
 ``zam_csr``            14,559   0         0           446.9     83.9     793.8     37.1
-``fill_poison``        12,405   0         0           711.0     93.8     780.3     41.4
+``fill_poison``        12,934   0         0           581.6     86.2     714.7     36.6
 ``zam_lb_wake``        9,544    0         0           56.7      90.6     489.3     40.3
 =====================  =======  ========  ==========  ========  =======  ========  =======
 
@@ -331,7 +330,7 @@ With the port reference the clock tree step of ``lb_bank_array`` found no hold v
 Units without a pass
 --------------------
 
-The unit below has no passing layout of its shipped RTL, so ``make pnr`` on the whole list fails. A run that was stopped or killed counts as not run.
+The units below have no passing layout of their shipped RTL, so ``make pnr`` on the whole list fails. A run that was stopped or killed counts as not run.
 
 .. list-table::
    :header-rows: 1
@@ -340,13 +339,20 @@ The unit below has no passing layout of its shipped RTL, so ``make pnr`` on the 
    * - Unit
      - Result
      - Path or reason
-   * - ``lb_directory``
-     - 88,750 cells, every net routed, no DRC, setup -9.2 ps at WC, hold 83.9 ps at WC, setup 383.9 ps and hold 42.3 ps at BC. This is the second of two counted runs. The first, of the directory with the lookup mapped inside the module and the held reports unregistered, gave -9.7 ps on ``lookup_hit_o`` (88,310 cells).
-     - ``lookup_line_addr_i`` to ``lookup_slot_o``, an input-to-output path of 40 % of the cycle
+   * - ``zam_tracker``
+     - Not run on the shipped RTL, which passes the head address of the next cycle from the chain interface to the directory interface. The previous RTL passed with 100,287 cells, setup 72.3 ps and hold 54.5 ps at WC, setup 494.6 ps and hold 13.7 ps at BC.
+     - not run
+   * - ``fill_mshr``
+     - Not run on the shipped RTL, which registers the lane poison. The previous RTL passed with 68,629 cells, setup 134.7 ps and hold 94.5 ps at WC, setup 459.4 ps and hold 41.7 ps at BC.
+     - not run
 
-``lb_directory`` misses on its lookup. The address of every tag bit reaches the tag compares of all 128 slots through a buffer tree, 287.0 ps of the path from ``lookup_line_addr_i[12]``, and the compare, the set gating and the way pick take the rest. On the worst path one AND4x1 of the tag compare drives 11.6 fF at a slew of 188.6 ps and takes 113.3 ps, and the repair after routing left it at that size. In the block the lookup runs from the pop of the ingress chain queue through the tracker into the directory and back into the tracker's ``second_hit_q``, with 988.3 ps of slack in a hierarchical run before the lookup became a kept submodule. There the address arrives at the directory at 414.5 ps and the hit must leave by 2,067.7 ps, against 666.6 ps and 1,505.4 ps in the unit run. The lookup now starts at the directory's copy of the head address of the chain queue, which adds no cycle to the append stage (Architecture, section Append), and in the unit run it is a path from a register to an output with 886.2 ps. The unit has not been laid out again with the copy.
+``zam_recall_engine`` passes on its second run. The first, of the RTL with the registered release and the drain pick before its restructure, missed setup at WC by 3.8 ps (87,067 cells), from ``first_pass_owed_i`` to ``residency.drain_slot``, an input-to-output path through the drain pick. The drain pick is now a kept submodule, ``zam_recall_drain``, that selects each entry's quiet bit and the drained slot by one-hot AND-OR (Port paths). The worst path of the passing run runs from ``first_pass_owed_i`` to ``recall_block_next_o`` with 21.0 ps, also from an input to an output.
 
-A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue), and the tracker now passes with 72.3 ps. The detailed routes of ``zam_tracker``, ``zam_recall_engine``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 39, 27 and 21 minutes and peaked at 14.3, 12.3, 10.2 and 9.0 GB, and those of ``fill_victim``, ``lb_directory``, ``fill_table``, ``zam_response`` and ``fill_stage_wide`` 48, 45, 47, 18 and 21 minutes at 16.4, 12.5, 9.4, 6.9 and 5.4 GB. ``fill_victim`` peaked at 16.8 GB in all, so it runs beside small units only. Its detailed route and that of the second ``lb_directory`` run were each paused for a few minutes while memory was short, and both ran to their end.
+``lb_directory`` passes with its lookup from the directory's copy of the head address of the chain queue. Both earlier runs, with the lookup from the port, missed by 9.2 and 9.7 ps on the lookup. The worst path of this run is the eviction flag, ``alloc_slot_i`` to ``evict_valid_o``, an input-to-output path with 193.0 ps.
+
+A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue).
+
+The detailed routes of ``fill_victim``, ``fill_stage``, ``lb_directory``, ``zam_recall_engine``, ``fill_stage_wide`` and ``zam_ingress`` in the runs above took 36, 37, 36, 28, 17 and 9 minutes and peaked at 13.3, 9.6, 12.8, 12.6, 5.6 and 4.4 GB. Those of the earlier runs of ``zam_tracker``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 27 and 21 minutes and peaked at 14.3, 10.2 and 9.0 GB, and those of ``fill_table`` and ``zam_response`` 47 and 18 minutes at 9.4 and 6.9 GB. Two of the larger units at once need about 26 GB at the peaks of their routes, so a large unit is started when the other one's detailed route is done.
 
 Whole block, placed
 -------------------

@@ -50,7 +50,7 @@ The documents are in `doc`: the specification (Zagarolo-AMU interface), the desi
 
 ## Status
 
-Every unit of the block is in the RTL and runs at the top level. The block is not released. `lb_directory` misses setup in its layout by 9.2 ps after two runs, and the placed run of the whole block fails setup, with no setup repair run to its end. The other 22 layout units pass. The flat synthesis meets 450 MHz at WC with 333.4 ps of slack, and the gate-level checks and `make ci` pass on the same tree (Known issues).
+Every unit of the block is in the RTL and runs at the top level. The block is not released. Three paths that crossed unit boundaries were moved onto registers: the directory looks lines up from its own copy of the chain queue's head address, the recall engine releases a slot from flops one cycle after its write-back handoff, and fill staging and the MSHR file register the fill beat data and poison at the fill engine's boundary. Of the 23 layout units, 21 pass on the shipped RTL, among them `lb_directory`, which now meets setup with 193.0 ps, and `recall` after its drain pick was restructured. The `tracker` and `fill_mshr` have not been laid out on the shipped RTL. The flat synthesis, the gate-level checks and the placed run have not been run on the shipped RTL, and their figures below are of the RTL before these changes (Known issues).
 
 | Unit | RTL | Own test |
 |---|---|---|
@@ -104,26 +104,28 @@ Each throughput and latency figure below was printed by the named test in `make 
 | recall, acceptance to last write-back beat | 48 cycles | 16 at most over 16 recalls | `recall_latency` |
 | recall of a slot whose fill is still staged, staging full, write lanes busy | 48 cycles | 21 at most over 12 recalls | `recall_forced_staging` |
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
-| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met: worst setup slack 333.4 ps at WC, no failing endpoint (382,481 cells, 49,858 flops, 57,769.0 um2); 267.6 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
+| clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met on the RTL before the register moves: worst setup slack 333.4 ps at WC, no failing endpoint (382,481 cells, 49,858 flops, 57,769.0 um2); 267.6 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
 | clock, whole block after placement | 450 MHz at WC | not met, on the netlist of an earlier RTL: worst setup slack -1,798.4 ps and 22,605 failing endpoints after placement with buffer trees; both attempts at the setup repair were stopped before its end, the second after 18 minutes at -326.8 ps in its progress log, so no figure after repair exists | `make place` |
 | coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,220 of 2,220) and branches 99.9 % (1,052 of 1,053) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows and three fewer top-level tests; the shipped tree took 6 min 21 s on eight cores (Verification, section CI run time) | `.ci/run` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 22 of the 23 listed units pass; `lb_directory` misses setup at WC by 9.2 ps on its second run (-9.7 ps on its first) | `make pnr` |
-| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the shipped RTL, `directed_int` (240 ops, 578 cycles) passes, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 21 of the 23 listed units pass on the shipped RTL, and `tracker` and `fill_mshr` have no run of it; `lb_directory` passes with 193.0 ps at WC and `recall` with 21.0 ps | `make pnr` |
+| gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the RTL before the register moves, `directed_int` (240 ops, 578 cycles) passes, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
-The protocol models pass in `make model` (672,029 and 3,666,534 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
+The protocol models pass in `make model` (672,029 and 3,849,918 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
 
 `make pnr` runs the stock OpenROAD flow unit by unit from `syn/config.mk` and `syn/constraints.sdc`, because the whole block is far past the 40,000 cells that the flow routes in reasonable time. The line buffer and the fill engine are listed as their sub-units, and every cell of the block is in a listed unit except the own level of `zam_top`. `fill_stage` runs twice, with 16 buffers of 16-bit words and with four buffers of 64-bit words, and every other unit runs at full size. Each unit's ports get the block's 30 % maximum and 5 % minimum delays, launched and captured at the clock pin of one of the unit's registers (Synthesis, section Constraints). `make place` takes the whole block through floorplan and placement with buffer trees on nets over 24 loads, times it, repairs setup with placement parasitics and times it again, which shows the paths between units with wires (Synthesis, section Whole block, placed).
 
 ## Known issues
 
-- The placed run of the whole block, of the netlist of an earlier RTL (386,007 cells), fails setup at WC by 1,798.4 ps on 22,605 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time, and neither of its two runs reached its end. The second was stopped after 18 minutes at -326.8 ps, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. The worst groups are the recall engine into the tracker through the lookup's release correction, the line-port inputs into fill staging, the barrier's and the RMW pipeline's own paths, and the tracker into its chain and issue units. None of these has been restructured in the shipped RTL (Synthesis, section Whole block, placed).
-- Layout is not complete, so `make pnr` on the whole list fails. 22 of the 23 listed units pass. `lb_directory` misses setup at WC by 9.2 ps from `lookup_line_addr_i` to `lookup_slot_o`, an input-to-output path of 40 % of the cycle, after two runs (-9.7 ps on the first, to `lookup_hit_o`). 287.0 ps of the path is the buffer tree that takes each address bit to the tag compares of all 128 slots. In a hierarchical run of the block before the lookup became a kept submodule, the same path had 988.3 ps of slack. A register at either end would add a cycle to the append pipeline (Synthesis, section Units without a pass).
-- The fill engine bench's miss stream with 90 % of the bank ports misses the bench's own 0.78 floor on 8 of 30 soak seeds of `make soak-fill`, at 0.7787 to 0.7798 fills per cycle against a ceiling of 0.7805. The MSHR file picks the next waiting line round-robin over the sets, one line a set per turn, so a set that receives a line every 16 cycles builds a backlog, fills up and holds the append stage while MSHRs stand idle. Moving the set pointer on only when the winning set has no other waiting line removes the loss on those seeds, but it lowers the top-level miss stream from 0.774 to 0.765, so no change is in the shipped RTL. The CI seeds pass, and the top-level miss stream meets its 0.75 target at 0.774 (Verification, section Third soak).
+- The placed run of the whole block, of the netlist of an earlier RTL (386,007 cells), fails setup at WC by 1,798.4 ps on 22,605 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time, and neither of its two runs reached its end. The second was stopped after 18 minutes at -326.8 ps, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. Of its worst groups, the recall engine into the tracker, the line-port inputs into fill staging and the MSHR file, and the lookup into the directory now start or end at registers, and the shipped RTL has not been placed. The barrier's and the RMW pipeline's own paths and the tracker into its chain and issue units are unchanged (Synthesis, section Whole block, placed).
+- Layout is not complete, so `make pnr` on the whole list fails. The `tracker` and `fill_mshr` changed and have not been laid out again. Their previous RTL passed with 72.3 and 134.7 ps of setup slack at WC (Synthesis, section Units without a pass).
+- The flat synthesis (`make synth`, `make synth-hier`) and the gate-level checks (`make gatesim`, `make gate-x`) have not been run on the shipped RTL. Their figures are of the RTL before the register moves.
+- The fill engine bench's miss stream with 90 % of the bank ports misses the bench's own 0.78 floor on 6 of 30 soak seeds of `make soak-fill` (seeds 41 to 64 and 70 to 75), five at 0.7789 to 0.7793 fills per cycle against a ceiling of 0.7805, and seed 51 at 0.7740, which the fill engine RTL before the boundary registers gives on the same bench too and whose loss is not traced. The MSHR file picks the next waiting line round-robin over the sets, one line a set per turn, so a set that receives a line every 16 cycles builds a backlog, fills up and holds the append stage while MSHRs stand idle. Moving the set pointer on only when the winning set has no other waiting line removes the loss on those seeds, but it lowers the top-level miss stream from 0.774 to 0.765, so no change is in the shipped RTL. The CI seeds pass, and the top-level miss stream meets its 0.75 target at 0.774 (Verification, sections Third soak and Fourth soak).
 - abc's mapping of the long paths from the directory and the victim stage moves by more than 100 ps between flat runs of nearly equal RTL, so the 333.4 ps margin before placement is no bound for a small change (Synthesis, section Whole block).
 - The forced write-through budget of write-back staging assumes that the victim readout of a forced slot is already in staging. A readout still queued ahead of a full staging is not covered by that budget. The worst recall write-back measured with staging full is 21 cycles of the 48 allowed (`recall_forced_staging`).
-- A way released by a recall drain is first offered in the second cycle after the release, one cycle later than a way freed by its last pass or by a completed fill, so a miss waiting on a full set holds one more cycle and `PERF_SET_FULL_HOLD` counts it (Design review, rows 19 and 22).
+- A way released by a recall drain is first offered in the second cycle after the release, which comes one cycle after the write-back handoff, so in the third cycle after the handoff. A way freed by its last pass or by a completed fill is offered in the next cycle. A miss waiting on a full set holds until then, and `PERF_SET_FULL_HOLD` counts those cycles (Design review, rows 19 and 22).
 - An op in the third append cycle opens a new group instead of merging when its slot asks to issue its tail group and the issue goes to another slot or is gated by a bubble or a refill read. Results are exact, and groups are smaller in those cycles (Design review, row 25).
+- The three boundary tests and `reset_in_moved_cycles` key their case counts on probes inside `zam_top`, which the gate-level build leaves out, so they cannot run on a netlist (Test plan).
 - The tracker order proof covers pushes to two fixed slots and five entries only, because a proof with free traffic over all slots was undecided after 23 minutes with yices and 7 with bitwuzla, so the full size rests on the concurrent checker in simulation (Formal proofs, section Open items).
