@@ -24,7 +24,7 @@ UNITS=(
   "csr|dv/run_tests.sh|rtl/zam_csr.sv"
   "barrier|dv/unit/barrier/run.sh|rtl/zam_barrier.sv"
   "watch_table|dv/unit/watch_table/run.sh|rtl/zam_watch_table.sv"
-  "recall|dv/unit/recall/run.sh|rtl/zam_recall_engine.sv"
+  "recall|dv/unit/recall/run.sh|rtl/zam_recall_*.sv"
 )
 
 scratch=$(mktemp -d)
