@@ -44,17 +44,17 @@ The figures below were measured by ``make test`` followed by ``make coverage`` i
      - 28 / 28, 100.0 %
      - 14 / 14, 100.0 %
    * - line_buffer
-     - 323 / 323, 100.0 %
+     - 324 / 324, 100.0 %
      - 174 / 174, 100.0 %
    * - tracker
      - 444 / 444, 100.0 %
      - 216 / 216, 100.0 %
    * - fill_engine
-     - 432 / 432, 100.0 %
-     - 261 / 261, 100.0 %
+     - 456 / 456, 100.0 %
+     - 267 / 267, 100.0 %
    * - ingress
-     - 139 / 139, 100.0 %
-     - 40 / 40, 100.0 %
+     - 149 / 149, 100.0 %
+     - 48 / 48, 100.0 %
    * - response
      - 96 / 96, 100.0 %
      - 40 / 40, 100.0 %
@@ -68,14 +68,14 @@ The figures below were measured by ``make test`` followed by ``make coverage`` i
      - 77 / 77, 100.0 %
      - 28 / 28, 100.0 %
    * - recall
-     - 133 / 133, 100.0 %
-     - 67 / 67, 100.0 %
+     - 144 / 144, 100.0 %
+     - 71 / 71, 100.0 %
    * - zam_top
      - 5 / 5, 100.0 %
      - 2 / 2, 100.0 %
    * - total
-     - 2220 / 2220, 100.0 %
-     - 1052 / 1053, 99.9 %
+     - 2266 / 2266, 100.0 %
+     - 1070 / 1071, 99.9 %
 
 One branch point is not reached. It is the saturation of the error counters and ``ERRLOG_OVERFLOW`` in ``zam_csr.sv``, which needs 2\ :sup:`32` errors and is out of reach in simulation. The wake starvation limit of ``zam_lb_wake.sv`` is reached by the line buffer unit test, which holds a leave wake behind 40 store wakes in a row.
 
@@ -149,7 +149,7 @@ Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`
 CI run time
 ===========
 
-``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away. That run was of an earlier tree with 79 top-level tests, 32 mutant rows and no reset copies, and it has not been repeated on the shipped tree, which has 82 top-level tests and 34 rows. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 6 minutes 21 seconds of wall time, with nothing else running.
+``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away. That run was of an earlier tree with 79 top-level tests, 32 mutant rows and no reset copies, and it has not been repeated on the shipped tree, which has 86 top-level tests and 34 rows. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 5 minutes 51 seconds of wall time, with nothing else running.
 
 .. code-block:: none
 

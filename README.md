@@ -106,10 +106,10 @@ Each throughput and latency figure below was printed by the named test in `make 
 | barrier release after the completing arrival, 4,096 participants | 8 cycles | 6 | `barrier_4096` |
 | clock, whole block before placement | 450 MHz at the ASAP7 slow corner | met on the RTL before the register moves: worst setup slack 333.4 ps at WC, no failing endpoint (382,481 cells, 49,858 flops, 57,769.0 um2); 267.6 ps with the unit boundaries kept | `make synth`, `make synth-hier` |
 | clock, whole block after placement | 450 MHz at WC | not met, on the netlist of an earlier RTL: worst setup slack -1,798.4 ps and 22,605 failing endpoints after placement with buffer trees; both attempts at the setup repair were stopped before its end, the second after 18 minutes at -326.8 ps in its progress log, so no figure after repair exists | `make place` |
-| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,220 of 2,220) and branches 99.9 % (1,052 of 1,053) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
+| coverage of the shipped RTL | 90 % of lines and branches per unit | lines 100.0 % (2,266 of 2,266) and branches 99.9 % (1,070 of 1,071) in total, every unit at 98.5 % or more, 150 of 151 cover bins hit and 1 excluded as unreachable | `make coverage` |
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 34 of 34 killed by the test of their row, none waived | `make mutants` |
-| CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows and three fewer top-level tests; the shipped tree took 6 min 21 s on eight cores (Verification, section CI run time) | `.ci/run` |
+| CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows and seven fewer top-level tests; the shipped tree took 5 min 51 s on eight cores (Verification, section CI run time) | `.ci/run` |
 | layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 21 of the 23 listed units pass on the shipped RTL, and `tracker` and `fill_mshr` have no run of it; `lb_directory` passes with 193.0 ps at WC and `recall` with 21.0 ps | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of the RTL before the register moves, `directed_int` (240 ops, 578 cycles) passes, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
