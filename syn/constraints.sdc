@@ -3,7 +3,8 @@ set clk_period 2222
 # CLOCK
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk_i]
-set_clock_uncertainty -hold 10 [get_clocks clk_i]
+set hold_uncertainty 10
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk_i]
 
 # PORT DELAYS
 set in_ports [delete_from_list [all_inputs] [get_ports clk_i]]
@@ -20,10 +21,18 @@ if {$reference ne ""} {
   lappend port_clock -reference_pin $reference
 }
 
+# Inside zam_top a port of one unit faces a register of the next, and hold
+# across that boundary is checked by neither run unless both use the same
+# figure. Every input is taken to change 25 ps after the clock, under the
+# fastest clock-to-output of a flop of the library at BC (27.1 ps, DFFHQNx1
+# unloaded), and every output is held to the same 25 ps. The output check adds
+# the hold uncertainty on its own, so the output delay leaves it out.
+set hold_launch 25
+
 set_input_delay -max [expr {0.30 * $clk_period}] {*}$port_clock $in_ports
-set_input_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $in_ports
+set_input_delay -min $hold_launch {*}$port_clock $in_ports
 set_output_delay -max [expr {0.30 * $clk_period}] {*}$port_clock $out_ports
-set_output_delay -min [expr {0.05 * $clk_period}] {*}$port_clock $out_ports
+set_output_delay -min [expr {$hold_uncertainty - $hold_launch}] {*}$port_clock $out_ports
 
 # PORT DRIVE AND LOAD
 # The reset input gets no driving cell, because before placement its net to
