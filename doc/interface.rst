@@ -85,7 +85,15 @@ Request
      - 256
      - bits 127:0 operand, bits 255:128 compare or expected value
 
-The unit holds 64 requests. It accepts one request per cycle while it has a free entry, and ``req_ready_o`` is a registered signal that is low only when all 64 entries are in use (or a short internal queue is full). The home node must not assume any other condition for ready.
+The unit holds 64 requests and accepts at most one per cycle. ``req_ready_o`` is a registered signal. It is low while all 64 entries are in use, and also while:
+
+* a new line waits for a way of its set, which holds every request behind it, hits to resident lines included;
+* the answers of four illegal requests wait behind a full response queue (four answers) because ``rsp_ready_i`` is low;
+* the answers of eight barrier arrivals wait behind a full response queue because ``rsp_ready_i`` is low.
+
+The first two cases share a queue of four requests in ingress, so a mix of them, or a stall of a cycle or two in the tracker or at the response queue, can also take ready low for a short time. The home node must not assume any other condition for ready.
+
+The unit only returns the transaction and requester IDs, so requests in flight may share them.
 
 .. list-table:: Opcodes
    :header-rows: 1
@@ -210,7 +218,7 @@ Barrier arrivals use the data field only:
    * - 20
      - generation bit of the arrival
 
-The address, size, function and format of a barrier arrival are ignored.
+Bits 255:21 are ignored, and so are the address, size, function and format of a barrier arrival.
 
 Legality
 --------
@@ -345,11 +353,11 @@ The unit has 256 barriers. Each has a current generation bit (0 after reset), an
 #. Otherwise, if the count is not zero and *n* differs from the target, it gets BARRIER_ERROR.
 #. Otherwise it is counted. The first arrival of a generation sets the target to *n*. The arrival returns its index (the count before it). If the count reaches *n*, the arrival completes the generation: the count returns to zero, the current generation flips, and a release event for barrier *b* and generation *g* becomes pending.
 
-An arrival for the next generation can therefore be counted before the release of the previous one has left. A release counts as pending until its event is accepted on the event channel, and an arrival accepted within a few cycles of that handshake may see either state. BARRIER_BUSY only happens when a generation completes twice while the event channel holds back its first release, for example with one participant.
+An arrival for the next generation can therefore be counted before the release of the previous one has left. A release counts as pending until its event is accepted on the event channel, and an arrival accepted within two cycles of that handshake may see either state. BARRIER_BUSY only happens when a generation completes twice while the event channel holds back its first release, for example with one participant.
 
 Each completion produces exactly one release event, carrying the completed generation. When both generations of a barrier are pending, the older goes first. A release event is offered within 8 cycles of the acceptance of the completing arrival, provided ``evt_ready_i`` is high, and never before that acceptance. Barrier errors are counted and logged but do not raise the uncorrectable error log.
 
-Writing the ``BARRIER_CLEAR`` register returns a barrier to its reset state (generation 0, count zero, no target) and drops its pending releases that are not yet offered on the event channel. A release already offered still completes. Software clears a barrier only while no arrival for it is in flight, and the outcome of an arrival racing the clear is either of the two orders.
+Writing the ``BARRIER_CLEAR`` register returns a barrier to its reset state (generation 0, count zero, no target). A release of that barrier offered on the event channel by the cycle after the access phase of the write still completes, and every other pending release of the barrier is dropped. Software clears a barrier only while no arrival for it is in flight, and the outcome of an arrival racing the clear is either of the two orders.
 
 Line port
 =========
@@ -382,7 +390,7 @@ Rules:
 * The unit holds a line from the acceptance of its last fill beat until the acknowledge of its write-back. During that time no other agent may write the line.
 * The unit sends every write-back as beat 0 then beat 1 on one lane, with no other transfer between them on that lane. At most 32 write-backs are unacknowledged, each with its own tag. The LLC acknowledges each write-back once, after its last beat. ``lwa_ready_o`` is high whenever the unit is out of reset.
 * Every line the unit gives up, by eviction or recall, is written back, whether or not it was changed, with its poison bits.
-* The unit sends no ReadUnique for a line that has an unacknowledged write-back, nor for a line whose recall it has accepted and not yet answered.
+* The unit sends no ReadUnique for a line that has an unacknowledged write-back. Nor does it offer a new one for a recalled line from the cycle after the recall's acceptance up to and including the cycle of its response handshake (see Recall).
 * The LLC must return fill data for every accepted ReadUnique and accept write-backs without waiting for anything the unit does.
 
 A poisoned beat is stored with its poison bit. Every operation on a line with a poisoned beat gets POISON and leaves the line unchanged, and the write-back carries the poison bits. Other lines are not affected.
@@ -410,9 +418,9 @@ The home node takes a line back with a recall.
 The home node may send a recall for a line only after the unit has received the line's last fill beat, and it has at most one recall outstanding per line. The unit accepts up to four recalls at once. It answers each exactly once:
 
 * **Written back**, when the unit held the line or had a write-back of it unacknowledged at acceptance. The answer comes after the write-back's acknowledge. A recall that crosses a write-back already on its way is answered after that write-back's acknowledge and causes no second write-back.
-* **Not present**, when the unit neither held the line nor had a write-back of it unacknowledged. This answer is given at once, without waiting for any fill.
+* **Not present**, when the unit neither held the line nor had a write-back of it unacknowledged. This answer is given at once, without waiting for any fill. It is offered in the fourth cycle after the acceptance, unless other answers wait on ``rcs``.
 
-From the cycle after the acceptance of a recall until its response has been accepted, the unit sends no ReadUnique for the line, whatever the answer and for whichever of its requests. This keeps a new fill from overtaking the response. A ReadUnique accepted on ``lrq`` in the same cycle as the recall counts as sent before it.
+From the cycle after the acceptance of a recall up to and including the cycle of its response handshake, the unit offers no new ReadUnique for the line, whatever the answer and for whichever of its requests. This keeps a new fill from overtaking the response. A ReadUnique accepted on ``lrq`` in the same cycle as the recall counts as sent before it. A ReadUnique already offered on ``lrq`` when a recall of its line is accepted stays offered and counts as sent before the recall. The answer is then not present.
 
 The answers mean:
 
@@ -465,7 +473,7 @@ Events
      - 1
      - release: the completed generation
 
-Fields that do not belong to the event type are zero. Releases take precedence over wakes. Events are unordered against responses, except that a wake follows the response of its own WAIT.
+Fields that do not belong to the event type are zero. Releases take precedence over wakes, except that a wake already offered leaves first. Events are unordered against responses, except that a wake follows the response of its own WAIT.
 
 Errors
 ======
@@ -481,7 +489,7 @@ Errors
      - ``CNT_ILLEGAL``, ``IRQ_STATUS.ILLEGAL``
    * - line with a poisoned beat
      - POISON for every operation on the line
-     - line unchanged, poison written back, first one logged, ``IRQ_STATUS.POISON``
+     - line unchanged and poison written back. The poisoned fill is logged once and sets ``IRQ_STATUS.POISON``. Operations answered POISON log, count and set nothing.
    * - double-bit error in the word of an operation
      - ECC for that operation
      - the word's beat becomes poisoned, so later operations on the line get POISON; logged, ``IRQ_STATUS.ECC_DOUBLE``
@@ -500,12 +508,12 @@ Errors
 
 Every error is counted, also when several are found in the same cycle. A counter adds all the errors of its kind from that cycle, and each kind seen sets its ``IRQ_STATUS`` bit. The line buffer can find up to eight ECC errors in a cycle, one per word bank.
 
-The error log keeps the first uncorrectable error (ECC double or poison) with its kind, line address, word and syndrome, and counts every later one in ``ERRLOG_OVERFLOW``. When several uncorrectable errors arrive in the cycle that fills the log, an ECC error is logged ahead of a poisoned fill and the lowest word ahead of the others, and the rest are counted. A poisoned fill is one error per line, when the line is filled, whether one or both of its beats are poisoned. Operations that then get POISON on that line are not logged or counted again. The unit keeps serving other lines in every case.
+The error log keeps the first uncorrectable error (ECC double or poison) with its kind, line address, word and syndrome, and counts every later one in ``ERRLOG_OVERFLOW``. When several uncorrectable errors arrive in the cycle that fills the log, an ECC error is logged ahead of a poisoned fill and the lowest word ahead of the others, and the rest are counted. A poisoned fill is one error per line, when the line is filled, whether one or both of its beats are poisoned. The unit keeps serving other lines in every case.
 
-A line read out for write-back, after an eviction or for a recall, is checked like an operand:
+A line read out for write-back, after an eviction or for a recall, is checked like an operand. A readout logs and counts every double-bit error it finds, also in a beat that is already poisoned. In the written-back data:
 
-* a single-bit error is corrected in the written-back data and counted in ``CNT_ECC_SINGLE``;
-* a double-bit error marks that beat poisoned in the write-back, and it is logged, counted and raises ``IRQ_STATUS.ECC_DOUBLE``, as for an operation.
+* a single-bit error is corrected and counted in ``CNT_ECC_SINGLE``;
+* a double-bit error marks its beat poisoned and raises ``IRQ_STATUS.ECC_DOUBLE``.
 
 The logged line address is the address of the line that was read, for an operation, a victim readout and a recall readout alike.
 
@@ -514,7 +522,9 @@ Data of a poisoned beat is written back as it was stored.
 Registers
 =========
 
-The APB4 slave has zero wait states. The one exception is an access whose setup phase falls in the first cycle after ``rst_ni`` rises, which gets one wait state (see Clock and reset). Registers are 32 bits wide at the byte offsets below. Bytes whose ``pstrb_i`` bit is low are not written. ``pprot_i`` is ignored. ``pslverr_o`` is raised, with read data zero and no write, for an unmapped offset, a write to a read-only register and a read of a write-only register. ``irq_o`` is high while any bit of ``IRQ_STATUS`` is set whose ``IRQ_ENABLE`` bit is set.
+The APB4 slave has zero wait states. The one exception is an access whose setup phase falls in the first cycle after ``rst_ni`` rises, which gets one wait state (see Clock and reset). Registers are 32 bits wide at the byte offsets below. Bits not named in a register read as zero and ignore writes. Bytes whose ``pstrb_i`` bit is low are not written. ``pprot_i`` is ignored. ``pslverr_o`` is raised, with read data zero and no write, for an unmapped offset, a write to a read-only register and a read of a write-only register. ``irq_o`` is high while any bit of ``IRQ_STATUS`` is set whose ``IRQ_ENABLE`` bit is set.
+
+A read returns the value that the register holds in its setup phase. An event within two cycles of the access phase of a clear (``IRQ_STATUS``, ``ERRLOG_CLEAR``, ``PERF_CLEAR``) may land on either side of it.
 
 .. list-table::
    :header-rows: 1
@@ -538,7 +548,7 @@ The APB4 slave has zero wait states. The one exception is an access whose setup 
      - ``STATUS``
      - RO
      - 0x1
-     - bit 0 ``IDLE`` (no entry in use), bits 14:8 entries in use
+     - bit 0 ``IDLE`` (no entry in use), bits 14:8 entries in use. An entry counts from the cycle after its acceptance to the cycle after its response handshake.
    * - 0x010
      - ``IRQ_STATUS``
      - RW1C
@@ -633,7 +643,7 @@ The APB4 slave has zero wait states. The one exception is an access whose setup 
      - ``PERF_WRITE_BACKS``
      - RO
      - 0x0
-     - write-backs sent
+     - write-backs acknowledged
    * - 0x094
      - ``PERF_RECALLS``
      - RO
@@ -655,9 +665,9 @@ The APB4 slave has zero wait states. The one exception is an access whose setup 
      - 0x0
      - cycles a new line waited because every way of its set was busy or the write-back table was full
 
-Performance counters wrap at 2\ :sup:`32`. A counter moves one cycle after the event it counts.
+Performance counters wrap at 2\ :sup:`32`. A counter moves one cycle after the event it counts, ``PERF_WAKES`` and ``PERF_RELEASES`` two cycles after. Once the unit is idle, ``PERF_OPS`` equals ``PERF_PASSES`` plus ``PERF_MERGED``, provided the counters were last cleared while it was idle.
 
-ECC injection flips bit ``BIT`` (and, with ``DOUBLE``, also bit ``BIT`` + 1 modulo 72) of the 72-bit code word in the next bank write of the read-modify-write pipeline. Every pass with status OK writes its word back at the write stage, whatever its operation, so the flip lands in the word of the next such pass (for a merged group, the group's word after the whole group). Fills and readouts never carry it. Tests arm the injection while the unit is idle, so the carrier is known. Bits 63:0 are data and 71:64 check bits. ``ARM`` reads as 1 until that write has happened. The next read of the word then sees a single-bit error (corrected) or a double-bit error.
+ECC injection flips bit ``BIT`` (and, with ``DOUBLE``, also bit ``BIT`` + 1 modulo 72) of the 72-bit code word in the next bank write of the read-modify-write pipeline. Every pass that finds neither a poisoned line nor a double-bit error writes its word back at the write stage, whatever its operation and response (a WAIT answered NOT_ARMED included), so the flip lands in the word of the next such pass (for a merged group, the group's word after the whole group). For a 16-byte AtomicCompare the flip lands in the lower word. Fills and readouts never carry it. Tests arm the injection while the unit is idle, so the carrier is known. Bits 63:0 are data and 71:64 check bits. ``ARM`` reads as 1 until that write has happened. The next read of the word then sees a single-bit error (corrected) or a double-bit error. With the carrier's line resident and nothing else in the unit, an operation on the word accepted within five cycles after the carrier (after its last member, for a merged group) may take its value from forwarding and overwrite the flip unseen.
 
 Targets and how they are measured
 =================================
