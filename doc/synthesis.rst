@@ -85,11 +85,11 @@ Constraints
      - 50 ps setup, 10 ps hold
      - Jitter and residual skew once the tree is built.
    * - Input delay, all inputs but ``clk_i``
-     - max 666.6 ps (30 %), min 111.1 ps (5 %)
-     - The home node, LLC and APB logic outside use 30 % of the cycle. The minimum makes the hold checks at the ports real.
+     - max 666.6 ps (30 %), min 25 ps
+     - The home node, LLC and APB logic outside use 30 % of the cycle. The minimum is just under the fastest clock-to-output of a library flop (below).
    * - Output delay, all outputs
-     - max 666.6 ps (30 %), min 111.1 ps (5 %)
-     - Same budget on the receiving side.
+     - max 666.6 ps (30 %), min -15 ps
+     - Same budget on the receiving side. With the 10 ps hold uncertainty the minimum holds every output until 25 ps after the clock.
    * - Port delay reference
      - clock pin of the first register of ``all_registers -edge_triggered -clock_pins``
      - The logic beyond every port hangs on the same clock tree (below).
@@ -103,7 +103,9 @@ Constraints
      - none
      - Every port is a single-cycle synchronous transfer on ``clk_i``.
 
-Every input and output delay is set with ``-reference_pin`` at the clock pin of one register of the design. OpenSTA counts a ``fakeregfile`` macro as such a register through its read clock, so a unit of macros only (``lb_bank_array``) has one too. After the clock tree is built, a port path therefore sees the insertion delay at both ends, and hold at a port is checked against skew, as inside the block. Timed at the ideal edge instead, a register that takes an input almost straight from a port fails hold by about the insertion delay (about 160 ps at BC and 320 ps at WC) less the 111 ps minimum input delay, although inside ``zam_top`` that port is driven by a flop on the same tree. Before the clock tree the clock is ideal and the reference changes nothing, so every synthesis figure below holds for either form. A unit without registers (``zam_int_alu``) keeps the plain clock reference.
+Every input and output delay is set with ``-reference_pin`` at the clock pin of one register of the design. OpenSTA counts a ``fakeregfile`` macro as such a register through its read clock, so a unit of macros only (``lb_bank_array``) has one too. After the clock tree is built, a port path therefore sees the insertion delay at both ends, and hold at a port is checked against skew, as inside the block. Timed at the ideal edge instead, a register that takes an input almost straight from a port would fail hold by nearly the insertion delay (about 160 ps at BC and 320 ps at WC), although inside ``zam_top`` that port is driven by a flop on the same tree. Before the clock tree the clock is ideal and the reference changes nothing, so every synthesis figure below holds for either form. A unit without registers (``zam_int_alu``) keeps the plain clock reference.
+
+Inside ``zam_top`` a port of one layout unit faces a register of the next, so the minimum port delays are set from a flop. The receiving unit assumes that its inputs change no earlier than the fastest clock-to-output of a library flop at BC, 27.1 ps for an unloaded ``DFFHQNx1`` as measured with OpenSTA on the platform's FF sequential library, and takes 25 ps. The sending unit is held to the same time. Hold across a unit boundary is then checked on both sides. The receiving run covers the path from its port to its first register, and the sending run the path from its last register to its port. A minimum of 5 % of the cycle (111.1 ps) in both directions would check neither side, because the receiving unit would count on a launch later than any flop gives and the sending unit would be held to nothing.
 
 ``rst_ni`` keeps its input delays but gets no driving cell. Before placement its net to every flop is unbuffered, and one buffer driving it would dominate its timing. The flow buffers it during placement.
 
