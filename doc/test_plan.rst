@@ -256,6 +256,10 @@ Barrier and wait tests
      - ``BARRIER_CLEAR`` with a partial count and with a pending release
      - indices and release count
      - U5
+   * - ``barrier_clear_queued``
+     - one-participant barriers 5, 6 and 7 completing with events stalled, so the release of 5 is offered and the others wait, then a clear of 6 (or of 7 with three waiting) and the channel opened five cycles later. The cleared barrier is used again once the channel is idle
+     - the releases of the other barriers only, none of the cleared barrier in 120 cycles, then exactly one after its new completion, and the release of 5 offered and stalled at each clear
+     - U5
    * - ``wait_basic``
      - armed and refused WAITs, a failed compare, a store
      - statuses, one WRITE wake, none for the refused WAIT

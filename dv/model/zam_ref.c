@@ -301,7 +301,7 @@ typedef struct {
 typedef struct {
   bar_branch *br;
   int nbr, cap;
-  int dropped[2];       /* releases dropped by a clear that may already be offered */
+  int owed;             /* generation of a release offered at a clear, or -1 */
 } barrier;
 
 enum { TXN_FREE = 0, TXN_ILLEGAL, TXN_LINE, TXN_BARRIER };
@@ -1095,7 +1095,7 @@ static void bar_add_res(bar_branch *b, uint64_t id, unsigned status, unsigned da
 static void barrier_reset(barrier *bar) {
   for (int i = 0; i < bar->nbr; i++) bar_branch_free(&bar->br[i]);
   bar->nbr = 0;
-  bar->dropped[0] = bar->dropped[1] = 0;
+  bar->owed = -1;
   bar_branch b;
   memset(&b, 0, sizeof b);
   bar_push(bar, &b);
@@ -1228,15 +1228,18 @@ static void barrier_response(zam_ref *m, unsigned id, uint64_t arrival, unsigned
 static void barrier_release(zam_ref *m, int64_t cycle, unsigned id, unsigned gen) {
   barrier *bar = &m->bars[id];
   int alive = 0;
+  if (bar->owed >= 0) {
+    if (gen != (unsigned)bar->owed)
+      ERR(m, "barrier %u: release of generation %u, but the release of generation %d offered "
+             "when the barrier was cleared has not completed", id, gen, bar->owed);
+    bar->owed = -1;
+    return;
+  }
   for (int i = 0; i < bar->nbr; i++) {
     bar_branch *b = &bar->br[i];
     if (b->npend && b->pend[0].gen == gen && b->pend[0].accept_cycle < cycle) alive++;
   }
   if (!alive) {
-    if (bar->dropped[gen]) {
-      bar->dropped[gen]--;
-      return;
-    }
     bar_branch *b = &bar->br[0];
     if (!b->npend)
       ERR(m, "barrier %u: release of generation %u with no completed generation pending", id, gen);
@@ -1782,23 +1785,21 @@ void zam_ref_ecc_injected(zam_ref *m, int64_t cycle, uint64_t addr, unsigned wor
   }
 }
 
-void zam_ref_barrier_clear(zam_ref *m, int64_t cycle, unsigned id) {
+/* The offered release is outside the barrier's state from then on, so it
+   makes no later arrival BARRIER_BUSY. */
+void zam_ref_barrier_clear(zam_ref *m, int64_t cycle, unsigned id, int offered) {
   (void)cycle;
   barrier *bar = &m->bars[id & 0xff];
-  int drop[2] = {0, 0};
+  int owed = offered >= 0 && bar->owed == (offered & 1);
   for (int i = 0; i < bar->nbr; i++) {
     bar_branch *b = &bar->br[i];
-    int here[2] = {0, 0};
-    for (int k = 0; k < b->npend; k++) here[b->pend[k].gen]++;
-    for (int g = 0; g < 2; g++)
-      if (here[g] > drop[g]) drop[g] = here[g];
+    if (offered >= 0 && b->npend > 0 && b->pend[0].gen == (unsigned)(offered & 1)) owed = 1;
     b->gen = 0;
     b->count = 0;
     b->target = 0;
     b->npend = 0;
   }
-  bar->dropped[0] += drop[0];
-  bar->dropped[1] += drop[1];
+  bar->owed = owed ? (offered & 1) : -1;
   bar_dedup(m, bar, id & 0xff);
 }
 
@@ -1843,6 +1844,9 @@ void zam_ref_final_check(zam_ref *m) {
   for (unsigned id = 0; id < ZAM_BARRIERS; id++) {
     barrier *bar = &m->bars[id];
     int owed = bar->nbr > 0;
+    if (bar->owed >= 0)
+      ERR(m, "barrier %u: release of generation %d offered when the barrier was cleared never "
+             "seen", id, bar->owed);
     for (int i = 0; i < bar->nbr; i++)
       if (!bar->br[i].npend) owed = 0;
     if (owed)

@@ -82,8 +82,8 @@ void zam_dpi_ecc_injected(void *model, long long cycle, long long line, int word
                        (unsigned)bit_index, (unsigned)double_error);
 }
 
-void zam_dpi_barrier_clear(void *model, long long cycle, int barrier) {
-  zam_ref_barrier_clear((zam_ref *)model, cycle, (unsigned)barrier);
+void zam_dpi_barrier_clear(void *model, long long cycle, int barrier, int offered) {
+  zam_ref_barrier_clear((zam_ref *)model, cycle, (unsigned)barrier, offered);
 }
 
 void zam_dpi_final_check(void *model) { zam_ref_final_check((zam_ref *)model); }

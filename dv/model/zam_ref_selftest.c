@@ -685,13 +685,75 @@ static void barrier_clear(void) {
   zam_ref *m = zam_ref_new();
   int64_t c = 0;
   arrive(m, c++, 1, 200, 2, 0);
-  zam_ref_barrier_clear(m, c++, 200);
+  zam_ref_barrier_clear(m, c++, 200, -1);
   arrive(m, c++, 2, 200, 2, 1); /* generation back to 0 */
   arrive(m, c++, 3, 200, 5, 0);
   rsp(m, c++, 1, ZAM_ST_OK, 0, 0);
   rsp(m, c++, 2, ZAM_ST_BAR_ERR, 0, 0);
   rsp(m, c++, 3, ZAM_ST_OK, 0, 0);
   finish(m, 0, "barrier clear");
+}
+
+/* Events stalled: barrier 5 completes first, so its release is offered,
+   and 6 and 7 wait behind it. A clear drops the releases of its barrier
+   that are not offered, and a new generation of the cleared barrier
+   releases once. */
+static void barrier_clear_queued(int variant) {
+  zam_ref *m = zam_ref_new();
+  int64_t c = 0;
+  arrive(m, c++, 1, 5, 1, 0);
+  arrive(m, c++, 2, 6, 1, 0);
+  arrive(m, c++, 3, 7, 1, 0);
+  rsp(m, c++, 1, ZAM_ST_OK, 1 << 12, 0);
+  rsp(m, c++, 2, ZAM_ST_OK, 1 << 12, 0);
+  rsp(m, c++, 3, ZAM_ST_OK, 1 << 12, 0);
+  if (variant == 0) {
+    zam_ref_barrier_clear(m, c++, 6, -1);
+    release(m, c++, 5, 0);
+    release(m, c++, 7, 0);
+    arrive(m, c++, 4, 6, 1, 0);
+    rsp(m, c++, 4, ZAM_ST_OK, 1 << 12, 0);
+    release(m, c++, 6, 0);
+    finish(m, 0, "barrier clear drops a queued release, the new generation releases once");
+  } else if (variant == 1) {
+    zam_ref_barrier_clear(m, c++, 6, -1);
+    release(m, c++, 5, 0);
+    release(m, c++, 6, 0);
+    release(m, c++, 7, 0);
+    finish(m, 1, "release of a barrier cleared while its release was queued");
+  } else if (variant == 2) {
+    zam_ref_barrier_clear(m, c++, 5, 0);
+    release(m, c++, 5, 0);
+    release(m, c++, 6, 0);
+    release(m, c++, 7, 0);
+    finish(m, 0, "barrier clear keeps the offered release");
+  } else if (variant == 3) {
+    zam_ref_barrier_clear(m, c++, 7, -1);
+    release(m, c++, 5, 0);
+    release(m, c++, 6, 0);
+    arrive(m, c++, 4, 7, 1, 0);
+    release(m, c++, 7, 0);
+    rsp(m, c++, 4, ZAM_ST_OK, 1 << 12, 0);
+    release(m, c++, 7, 0);
+    finish(m, 1, "second release of a cleared barrier after one new completion");
+  } else if (variant == 4) {
+    zam_ref_barrier_clear(m, c++, 5, 0);
+    release(m, c++, 5, 0);
+    arrive(m, c++, 4, 5, 1, 0);
+    rsp(m, c++, 4, ZAM_ST_OK, 1 << 12, 0);
+    release(m, c++, 6, 0);
+    release(m, c++, 7, 0);
+    finish(m, 1, "release of a new generation after a clear never seen");
+  } else {
+    zam_ref_barrier_clear(m, c++, 5, 0);
+    arrive(m, c++, 4, 5, 1, 0);
+    rsp(m, c++, 4, ZAM_ST_OK, 1 << 12, 0);
+    release(m, c++, 5, 0);
+    release(m, c++, 5, 0);
+    release(m, c++, 6, 0);
+    release(m, c++, 7, 0);
+    finish(m, 0, "arrival after a clear counted while the offered release is owed");
+  }
 }
 
 static void unit_reset(void) {
@@ -1284,6 +1346,7 @@ int main(int argc, char **argv) {
   for (int v = 0; v < 3; v++) barrier_busy(v);
   barrier_busy_late();
   barrier_clear();
+  for (int v = 0; v < 6; v++) barrier_clear_queued(v);
   unit_reset();
 
   for (unsigned seed = 1; seed <= seeds; seed++) random_traffic(seed, 0);

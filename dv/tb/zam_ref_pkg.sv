@@ -92,7 +92,8 @@ package zam_ref_pkg;
   import "DPI-C" function void zam_dpi_barrier_clear(
     input chandle model,
     input longint cycle,
-    input int barrier
+    input int barrier,
+    input int offered
   );
 
   // RESULTS

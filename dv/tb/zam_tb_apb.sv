@@ -59,12 +59,16 @@ class zam_tb_apb;
   endfunction
 
   // The scoreboard hears of a barrier clear in the cycle it takes effect,
-  // ahead of any arrival accepted in that cycle.
+  // ahead of any arrival accepted and any event taken in that cycle, and
+  // learns which release of the barrier the event channel offers then.
   function void tick(longint cycle, const ref zam_tb_out_t o, bit next_in_reset);
     if (phase == 2 && o.pready) begin
       if (current.write && current.addr == 12'h060 && current.strb[3] && current.data[31] &&
-          !o.pslverr)
-        sb.barrier_clear(cycle, current.strb[0] ? current.data[7:0] : 8'h0);
+          !o.pslverr) begin
+        bit [7:0] id = current.strb[0] ? current.data[7:0] : 8'h0;
+        bit offered = o.evt_valid && o.evt_type && o.evt_barrier == id;
+        sb.barrier_clear(cycle, id, offered ? int'(o.evt_generation) : -1);
+      end
       completed++;
       rdata[completed] = o.prdata;
       slverr[completed] = o.pslverr;

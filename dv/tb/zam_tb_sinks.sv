@@ -62,6 +62,8 @@ class zam_tb_evt_monitor;
   bit ready;
   bit progress;
   zam_tb_evt_t events[$];
+  zam_tb_evt_t offer;  // event offered in the cycle that ended
+  bit offered;
   local bit stalled;
   local bit [75:0] stalled_payload;
 
@@ -84,16 +86,17 @@ class zam_tb_evt_monitor;
       zam_tb_log::error(cycle,
                         "event channel dropped valid or changed its payload before the handshake");
     progress = o.evt_valid && ready;
+    offered = o.evt_valid;
+    offer.cycle = cycle;
+    offer.type_ = o.evt_type;
+    offer.src = o.evt_src;
+    offer.txn = o.evt_txn;
+    offer.line = o.evt_addr;
+    offer.reason = o.evt_reason;
+    offer.barrier = o.evt_barrier;
+    offer.generation = o.evt_generation;
     if (o.evt_valid && ready) begin
-      zam_tb_evt_t e;
-      e.cycle = cycle;
-      e.type_ = o.evt_type;
-      e.src = o.evt_src;
-      e.txn = o.evt_txn;
-      e.line = o.evt_addr;
-      e.reason = o.evt_reason;
-      e.barrier = o.evt_barrier;
-      e.generation = o.evt_generation;
+      zam_tb_evt_t e = offer;
       events.push_back(e);
       zam_tb_log::note(cycle, $sformatf(
                        "event type %0d src 0x%03x txn 0x%03x line 0x%011x reason %0d barrier %0d generation %0d",

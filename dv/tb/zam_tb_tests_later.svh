@@ -362,6 +362,88 @@ task test_barrier_clear();
   finish(1'b1, "clear with count and with a pending release", "");
 endtask
 
+// BARRIER CLEAR WITH QUEUED RELEASES
+// With the event channel stalled, one-participant barriers 5, 6 and 7
+// complete in that order, so the release of 5 is offered and the others
+// wait behind it. A clear of a waiting barrier drops its release, and the
+// channel then runs for far longer than the release bound. The cleared
+// barrier is used again once the channel is idle and must release exactly
+// once, after its new completion.
+function int releases_since(int barrier, longint from);
+  int n = 0;
+  foreach (env.evt.events[i])
+  if (env.evt.events[i].type_ && env.evt.events[i].barrier == 8'(barrier) &&
+        env.evt.events[i].cycle >= from)
+    n++;
+  return n;
+endfunction
+
+task test_barrier_clear_queued();
+  int reached = 0;
+  for (int round = 0; round < 2; round++) begin
+    int barriers = 2 + round;
+    int cleared = 5 + barriers - 1;
+    int labels[3];
+    int reuse;
+    longint start;
+    zam_tb_done_t d;
+    zam_tb_evt_t e;
+
+    // Completions with events stalled
+    env.evt.ready_pct = 0;
+    env.request_reset(2);
+    step(8);
+    start = env.cycle;
+    for (int b = 0; b < barriers; b++) labels[b] = barrier_arrive(5 + b, 1, 1'b0);
+    wait_home_idle();
+    for (int b = 0; b < barriers; b++) expect_arrival(labels[b], ZAM_ST_OK, 0, 1'b1);
+    for (int i = 0; i < 40 && !(env.evt.offered && env.evt.offer.type_); i++) step(1);
+    expect_true(env.evt.offered && env.evt.offer.type_ && env.evt.offer.barrier == 8'd5 &&
+                    !env.evt.offer.generation, $sformatf(
+                "event channel offers type %0d barrier %0d with %0d completions waiting, expected the release of barrier 5",
+                env.evt.offer.type_,
+                env.evt.offer.barrier,
+                barriers
+                ));
+
+    // Clear of a queued release
+    apb_write(REG_BARRIER_CLEAR, 32'h8000_0000 | 32'(cleared));
+    if (env.evt.offered && env.evt.offer.barrier == 8'd5 && !env.evt.ready &&
+        releases_since(5, start) == 0)
+      reached++;
+    step(5);
+    env.evt.ready_pct = 100;
+    step(120);
+    for (int b = 0; b < barriers; b++)
+      expect_true(
+          releases_since(5 + b, start) == (5 + b == cleared ? 0 : 1), $sformatf(
+          "%0d releases of barrier %0d in the 120 cycles after a clear of barrier %0d, expected %0d",
+          releases_since(5 + b, start),
+          5 + b,
+          cleared,
+          5 + b == cleared ? 0 : 1
+          ));
+
+    // New generation of the cleared barrier
+    start = env.cycle;
+    reuse = barrier_arrive(cleared, 1, 1'b0);
+    wait_done(reuse, d);
+    expect_true(d.status == ZAM_ST_OK && d.data == 128'h1000, $sformatf(
+                "arrival at cleared barrier %0d answered %0d 0x%0x, expected OK 0x1000",
+                cleared,
+                d.status,
+                d.data
+                ));
+    settle();
+    e = find_release(cleared, count_releases(cleared) - 1);
+    expect_true(releases_since(cleared, start) == 1 && e.cycle > d.accept_cycle && !e.generation,
+                $sformatf("%0d releases of barrier %0d after its new completion, expected 1",
+                          releases_since(cleared, start), cleared));
+  end
+  finish(reached == 2, $sformatf("%0d clears with the release queued", reached), $sformatf(
+         "case not covered: %0d of 2 clears met the release of barrier 5 offered and stalled", reached));
+endtask
+
 // WATCH TABLE FULL
 // 128 watches on one word fill the table, the next WAIT is refused and
 // counted, and one store wakes all of them.
