@@ -260,6 +260,10 @@ Barrier and wait tests
      - one-participant barriers 5, 6 and 7 completing with events stalled, so the release of 5 is offered and the others wait, then a clear of 6 (or of 7 with three waiting) and the channel opened five cycles later. The cleared barrier is used again once the channel is idle
      - the releases of the other barriers only, none of the cleared barrier in 120 cycles, then exactly one after its new completion, and the release of 5 offered and stalled at each clear
      - U5
+   * - ``barrier_rsp_held``
+     - responses stalled while eight, five and two arrivals at 50-participant barriers are followed by a one-participant barrier, events ready. Then, with events stalled too, a one-participant barrier completes generations 0 and 1, nine, six, three or no other arrivals follow, then generation 0 again. Events open 100 cycles later, responses 100 cycles after that
+     - release within 8 cycles of the completing arrival while earlier answers are held. The third arrival answered BARRIER_BUSY with two releases when it was accepted more than 16 cycles before the first release, OK with three when accepted more than 16 cycles after. Each case reached at least once with answers held back, whatever the number of answers the request port lets wait
+     - U5
    * - ``wait_basic``
      - armed and refused WAITs, a failed compare, a store
      - statuses, one WRITE wake, none for the refused WAIT

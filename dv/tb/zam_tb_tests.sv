@@ -471,6 +471,7 @@ class zam_tb_tests;
       "victim_with_watchers": test_victim_with_watchers();
       "barrier_clear": test_barrier_clear();
       "barrier_clear_queued": test_barrier_clear_queued();
+      "barrier_rsp_held": test_barrier_rsp_held();
       "wait_table_full": test_wait_table_full();
       "recall_wakes_watchers": test_recall_wakes_watchers();
       "merged_compare": test_merged_compare();

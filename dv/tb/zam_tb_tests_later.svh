@@ -444,6 +444,144 @@ task test_barrier_clear_queued();
          "case not covered: %0d of 2 clears met the release of barrier 5 offered and stalled", reached));
 endtask
 
+// BARRIERS WITH RESPONSES HELD
+// The response channel is stalled while barrier arrivals come in. A
+// one-participant barrier that arrives behind several held answers must
+// still release within 8 cycles of its acceptance with evt_ready_i high.
+// With the event channel stalled as well, a barrier completes generations 0
+// and 1, other arrivals follow, and a third arrival for generation 0 finds
+// the first release pending and gets BARRIER_BUSY. Each part runs with
+// fewer arrivals in between as well, because the request port may hold back
+// arrivals while their answers wait, and an arrival accepted only after the
+// releases left is counted normally. Acceptances stay far from release
+// handshakes, where either outcome would be allowed.
+task test_barrier_rsp_held();
+  localparam longint Margin = 16;  // cycles around a release handshake where either state may be seen
+  int between[4] = '{9, 6, 3, 0};
+  int released = 0;
+  int busy = 0;
+  longint worst = 0;
+
+  // RELEASE BEHIND HELD ANSWERS
+  for (int round = 0; round < 3; round++) begin
+    int held = 8 - 3 * round;
+    int target = 9 + round;
+    int labels[8];
+    int last;
+    int waiting = 0;
+    longint raised;
+    zam_tb_done_t d;
+    zam_tb_done_t early;
+    zam_tb_evt_t e;
+    env.evt.ready_pct = 100;
+    env.rsp.ready_pct = 0;
+    step(2);
+    for (int i = 0; i < held; i++) labels[i] = barrier_arrive(100 + 10 * round + i, 50, 1'b0);
+    last = barrier_arrive(target, 1, 1'b0);
+    for (int i = 0; i < 300 && (env.home.queue.size() > 0 || env.home.offering); i++) step(1);
+    step(40);
+    raised = env.cycle;
+    env.rsp.ready_pct = 100;
+    wait_done(last, d);
+    wait_home_idle();
+    expect_true(d.status == ZAM_ST_OK && d.data == 128'h1000, $sformatf(
+                "arrival at barrier %0d answered %0d 0x%0x, expected OK 0x1000",
+                target,
+                d.status,
+                d.data
+                ));
+    for (int i = 0; i < held; i++) begin
+      wait_done(labels[i], early);
+      if (early.rsp_cycle > d.accept_cycle) waiting++;
+    end
+    settle(16);
+    e = find_release(target, 0);
+    expect_true(e.cycle > d.accept_cycle, $sformatf(
+                "release of barrier %0d in cycle %0d, completing arrival accepted in cycle %0d",
+                target,
+                e.cycle,
+                d.accept_cycle
+                ));
+    expect_true(e.cycle - d.accept_cycle <= 8, $sformatf(
+                "release of barrier %0d %0d cycles after its completing arrival, with %0d earlier answers held back and responses stalled until %0d cycles after it, target 8",
+                target,
+                e.cycle - d.accept_cycle,
+                waiting,
+                raised - d.accept_cycle
+                ));
+    if (e.cycle - d.accept_cycle > worst) worst = e.cycle - d.accept_cycle;
+    if (waiting > 0 && d.accept_cycle + 8 < raised) released++;
+  end
+
+  // BARRIER_BUSY BEHIND HELD ANSWERS
+  foreach (between[round]) begin
+    int barrier = 20 + round;
+    int labels[2];
+    int third;
+    longint start = env.cycle;
+    zam_tb_done_t d;
+    zam_tb_evt_t older;
+    longint gap;
+    env.evt.ready_pct = 0;
+    env.rsp.ready_pct = 0;
+    step(2);
+    labels[0] = barrier_arrive(barrier, 1, 1'b0);
+    labels[1] = barrier_arrive(barrier, 1, 1'b1);
+    for (int i = 0; i < between[round]; i++) void'(barrier_arrive(150 + 10 * round + i, 50, 1'b0));
+    third = barrier_arrive(barrier, 1, 1'b0);
+    step(100);
+    env.evt.ready_pct = 100;
+    step(100);
+    env.rsp.ready_pct = 100;
+    wait_home_idle();
+    settle(16);
+    expect_arrival(labels[0], ZAM_ST_OK, 0, 1'b1);
+    expect_arrival(labels[1], ZAM_ST_OK, 0, 1'b1);
+    wait_done(third, d);
+    older = find_release(barrier, 0);
+    expect_true(older.cycle >= start && !older.generation, $sformatf(
+                "no release of generation 0 of barrier %0d", barrier));
+    gap = older.cycle - d.accept_cycle;
+    if (gap > Margin) begin
+      expect_true(d.status == ZAM_ST_BAR_BUSY && d.data == 0, $sformatf(
+                  "third arrival at barrier %0d, accepted %0d cycles before the release of generation 0 with %0d other arrivals between, answered %0d 0x%0x, expected BARRIER_BUSY",
+                  barrier,
+                  gap,
+                  between[round],
+                  d.status,
+                  d.data
+                  ));
+      expect_true(releases_since(barrier, start) == 2, $sformatf(
+                  "%0d releases of barrier %0d after a BARRIER_BUSY arrival, expected 2",
+                  releases_since(barrier, start),
+                  barrier
+                  ));
+      busy++;
+    end else if (gap < -Margin) begin
+      expect_true(d.status == ZAM_ST_OK && d.data == 128'h1000, $sformatf(
+                  "third arrival at barrier %0d, accepted %0d cycles after the release of generation 0, answered %0d 0x%0x, expected OK 0x1000",
+                  barrier,
+                  -gap,
+                  d.status,
+                  d.data
+                  ));
+      expect_true(releases_since(barrier, start) == 3, $sformatf(
+                  "%0d releases of barrier %0d, expected 3", releases_since(barrier, start), barrier
+                  ));
+    end
+  end
+  finish(released > 0 && busy > 0, $sformatf(
+         "worst release %0d cycles; %0d of 3 releases and %0d of 4 BARRIER_BUSY cases behind held answers",
+         worst,
+         released,
+         busy
+         ), $sformatf(
+         "case not covered: %0d releases and %0d BARRIER_BUSY cases with answers held back",
+         released,
+         busy
+         ));
+endtask
+
 // WATCH TABLE FULL
 // 128 watches on one word fill the table, the next WAIT is refused and
 // counted, and one store wakes all of them.
