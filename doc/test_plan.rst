@@ -352,6 +352,10 @@ Error, register and reset tests
      - a read of a word with an injected double-bit error and a poisoned fill of another line, the fill released from 12 cycles before to 20 cycles after the read
      - exactly one of the two logged, with its kind, line and word, ``ERRLOG_OVERFLOW`` of one, both ``IRQ_STATUS`` bits, and the sweep logs each of them at some offset
      - U6
+   * - ``poison_no_recount``
+     - twelve resident lines, each with a double-bit flip in word 2 or 6 carried by an AtomicStore ADD of 0 and left idle for 40 cycles, then an AtomicLoad ADD on the word and a second one on the same word, another word of the beat or the other beat, sent after the first answer or right behind it
+     - ECC then POISON in every round, ``ERRLOG_INFO``, the logged line, ``ERRLOG_OVERFLOW`` and ``IRQ_STATUS`` as the reference model predicts them (one entry for the ECC error, nothing for the POISON answers), ``CNT_ECC_SINGLE`` zero
+     - U6
    * - ``ecc_single``
      - single-bit injections at data and check bits, one read only by an eviction
      - ``CNT_ECC_SINGLE``, no log, clean write-back

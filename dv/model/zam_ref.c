@@ -234,7 +234,8 @@ typedef struct {
   uint8_t stores;
   uint8_t choice;
   uint8_t wake;
-  uint8_t pad[3];
+  uint8_t ecc_words;    /* words whose double-bit error the op found */
+  uint8_t pad[2];
   zam_u128 data;
 } op_res;
 
@@ -329,6 +330,19 @@ typedef struct {
   char *text;
 } message;
 
+/* Uncorrectable errors in the order the model learns of them. Each has a
+   window of cycles in which the unit can have found it, and the log is
+   exact while no two windows, nor a window and a clear, overlap. */
+typedef struct {
+  int valid, kind, word;
+  uint64_t line;
+  uint32_t overflow;
+  uint32_t irq;         /* IRQ_STATUS bits 1:0 */
+  int64_t latest;       /* end of the window of the logged error */
+  int64_t log_cleared, irq_cleared;
+  int log_exact, irq_exact;
+} error_log;
+
 struct zam_ref {
   line **table;
   size_t table_cap, table_count;
@@ -342,6 +356,7 @@ struct zam_ref {
   int merge_enable;
   int ack_tracking;
   uint64_t next_serial;
+  error_log log;
 };
 
 /* HELPERS */
@@ -599,6 +614,7 @@ static void eval_core(const op_rec *op, image *im, int choice, op_res *r, int64_
     return;
   }
   if ((im->corrupt & words) && choice == 0) {
+    r->ecc_words = (uint8_t)(im->corrupt & words);
     for (unsigned w = 0; w < 8; w++) {
       if (!(im->corrupt & words & (1u << w))) continue;
       le_write(im->bytes + 8 * w, 8, le_read(im->bytes + 8 * w, 8) ^ im->flip[w]);
@@ -1267,6 +1283,58 @@ static void barrier_release(zam_ref *m, int64_t cycle, unsigned id, unsigned gen
   bar_dedup(m, bar, id);
 }
 
+/* ERROR LOG */
+
+static void log_reset(error_log *g) {
+  memset(g, 0, sizeof *g);
+  g->log_cleared = g->irq_cleared = -1;
+  g->log_exact = g->irq_exact = 1;
+}
+
+/* Kind 0 is a double-bit error in each word of the mask, found in one pass,
+   kind 1 a poisoned fill. */
+static void log_error(zam_ref *m, int kind, uint64_t addr, unsigned words, int64_t earliest,
+                      int64_t latest) {
+  error_log *g = &m->log;
+  unsigned count = 0;
+  int lowest = -1;
+  for (int w = 7; w >= 0; w--)
+    if (words & (1u << w)) {
+      count++;
+      lowest = w;
+    }
+  if (kind == 1) {
+    count = 1;
+    lowest = 0;
+  }
+  if (!count) return;
+  if (earliest <= g->irq_cleared) g->irq_exact = 0;
+  g->irq |= kind ? 2u : 1u;
+  if (earliest <= g->log_cleared) g->log_exact = 0;
+  if (g->valid && earliest <= g->latest) g->log_exact = 0;
+  if (!g->valid) {
+    g->valid = 1;
+    g->kind = kind;
+    g->word = lowest;
+    g->line = addr;
+    g->latest = latest;
+    count--;
+  }
+  g->overflow = g->overflow + count < g->overflow ? UINT32_MAX : g->overflow + count;
+}
+
+/* A readout may find a double-bit error that no op read, which the model
+   does not follow. */
+static void log_readout(zam_ref *m, line *ln) {
+  for (int i = 0; i < ln->br.n; i++) {
+    if (ln->br.v[i].cur.corrupt || ln->br.v[i].ckpt_img.corrupt) {
+      m->log.log_exact = 0;
+      m->log.irq_exact = 0;
+      return;
+    }
+  }
+}
+
 /* PUBLIC INTERFACE */
 
 zam_ref *zam_ref_new(void) {
@@ -1274,6 +1342,7 @@ zam_ref *zam_ref_new(void) {
   if (!m) abort();
   for (int i = 0; i < ZAM_BARRIERS; i++) barrier_reset(&m->bars[i]);
   m->merge_enable = 1;
+  log_reset(&m->log);
   return m;
 }
 
@@ -1305,6 +1374,7 @@ void zam_ref_reset(zam_ref *m) {
   for (int i = 0; i < ZAM_BARRIERS; i++) barrier_reset(&m->bars[i]);
   m->nwatches = 0;
   m->merge_enable = 1;
+  log_reset(&m->log);
 }
 
 void zam_ref_set_merge_enable(zam_ref *m, int enable) { m->merge_enable = enable != 0; }
@@ -1408,6 +1478,9 @@ static void line_response(zam_ref *m, txn_entry *e, int64_t cycle, unsigned txn,
       else branch_free(&ln->br.v[i]);
     }
     ln->br.n = kept;
+    if (status == ZAM_ST_ECC)
+      log_error(m, 0, ln->addr, res_at(ln, &ln->br.v[0], e->index)->ecc_words, op->accept_cycle,
+                cycle);
   }
 
   /* a refused WAIT holds no watch */
@@ -1471,6 +1544,7 @@ void zam_ref_fill_sent(zam_ref *m, int64_t cycle, uint64_t addr, const uint8_t d
   if (ln->mem_known && (memcmp(ln->mem, data, 64) != 0 || ln->mem_poison != poison))
     ERR(m, "line 0x%011llx: fill data differs from the last write-back or external write",
         (unsigned long long)addr);
+  if (poison) log_error(m, 1, addr, 0, cycle, cycle + 8);
   ln->held = 1;
   ln->fill_cycle = cycle;
   ln->wb_ack_pending = 0;
@@ -1541,6 +1615,7 @@ void zam_ref_wb_seen(zam_ref *m, int64_t cycle, uint64_t addr, const uint8_t dat
         (unsigned long long)addr);
   } else {
     unsigned reasons = WAKE_BIT(ZAM_WAKE_EVICT);
+    log_readout(m, ln);
     if (ln->recall_out) {
       reasons |= WAKE_BIT(ZAM_WAKE_RECALL);
       ln->recall_wb = 1;
@@ -1852,6 +1927,37 @@ void zam_ref_final_check(zam_ref *m) {
     if (owed)
       ERR(m, "barrier %u: release of generation %u never seen", id, bar->br[0].pend[0].gen);
   }
+}
+
+void zam_ref_errlog_clear(zam_ref *m, int64_t cycle) {
+  error_log *g = &m->log;
+  g->valid = g->kind = g->word = 0;
+  g->line = 0;
+  g->overflow = 0;
+  g->log_cleared = cycle;
+  g->log_exact = 1;
+}
+
+void zam_ref_irq_clear(zam_ref *m, int64_t cycle, unsigned bits) {
+  error_log *g = &m->log;
+  g->irq &= ~bits & 3u;
+  g->irq_cleared = cycle;
+  if ((bits & 3u) == 3u) g->irq_exact = 1;
+}
+
+void zam_ref_error_registers(const zam_ref *m, zam_ref_error_regs *out) {
+  const error_log *g = &m->log;
+  memset(out, 0, sizeof *out);
+  out->info_mask = 0xFFFFFFFFu;
+  if (g->valid) {
+    out->info = 0x80000000u | (uint32_t)g->kind | (uint32_t)g->word << 8;
+    out->info_mask = g->kind ? 0x80000007u : 0x80000707u;
+  }
+  out->line = g->line;
+  out->overflow = g->overflow;
+  out->irq = g->irq;
+  out->log_exact = g->log_exact;
+  out->irq_exact = g->irq_exact;
 }
 
 int zam_ref_errors(const zam_ref *m) { return m->errors; }

@@ -97,6 +97,28 @@ void zam_ref_ecc_injected(zam_ref *m, int64_t cycle, uint64_t line,
 void zam_ref_barrier_clear(zam_ref *m, int64_t cycle, unsigned barrier, int offered);
 void zam_ref_final_check(zam_ref *m);
 
+/* ERROR REGISTERS */
+/* The error log, ERRLOG_OVERFLOW and IRQ_STATUS bits 1:0 as the model
+   predicts them from the ECC responses and poisoned fills it has seen.
+   Operations answered POISON add nothing. The prediction is exact only
+   while no two uncorrectable errors, nor an error and a clear, can have
+   swapped order, and while no readout has met a double-bit error that no
+   op read. The syndrome is not predicted, nor the word of a poisoned fill. */
+typedef struct {
+  uint32_t info;        /* ERRLOG_INFO */
+  uint32_t info_mask;   /* bits of ERRLOG_INFO the model predicts */
+  uint64_t line;        /* ERRLOG_ADDR_HI and ERRLOG_ADDR_LO */
+  uint32_t overflow;
+  uint32_t irq;
+  int log_exact;
+  int irq_exact;
+} zam_ref_error_regs;
+
+void zam_ref_errlog_clear(zam_ref *m, int64_t cycle);
+/* Bits are the ones written as 1 to IRQ_STATUS. */
+void zam_ref_irq_clear(zam_ref *m, int64_t cycle, unsigned bits);
+void zam_ref_error_registers(const zam_ref *m, zam_ref_error_regs *out);
+
 int zam_ref_errors(const zam_ref *m);
 int zam_ref_warnings(const zam_ref *m);
 /* Oldest unread message, or NULL. Severity 2 is an error, 1 a warning. */

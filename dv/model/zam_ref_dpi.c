@@ -86,6 +86,27 @@ void zam_dpi_barrier_clear(void *model, long long cycle, int barrier, int offere
   zam_ref_barrier_clear((zam_ref *)model, cycle, (unsigned)barrier, offered);
 }
 
+void zam_dpi_errlog_clear(void *model, long long cycle) {
+  zam_ref_errlog_clear((zam_ref *)model, cycle);
+}
+
+void zam_dpi_irq_clear(void *model, long long cycle, int bits) {
+  zam_ref_irq_clear((zam_ref *)model, cycle, (unsigned)bits);
+}
+
+void zam_dpi_error_registers(void *model, int *info, int *info_mask, long long *line,
+                             int *overflow, int *irq, int *log_exact, int *irq_exact) {
+  zam_ref_error_regs r;
+  zam_ref_error_registers((const zam_ref *)model, &r);
+  *info = (int)r.info;
+  *info_mask = (int)r.info_mask;
+  *line = (long long)r.line;
+  *overflow = (int)r.overflow;
+  *irq = (int)r.irq;
+  *log_exact = r.log_exact;
+  *irq_exact = r.irq_exact;
+}
+
 void zam_dpi_final_check(void *model) { zam_ref_final_check((zam_ref *)model); }
 
 int zam_dpi_errors(void *model) { return zam_ref_errors((const zam_ref *)model); }

@@ -756,6 +756,96 @@ static void barrier_clear_queued(int variant) {
   }
 }
 
+/* ERROR REGISTERS */
+
+static int regs_match(zam_ref *m, uint32_t info, uint64_t line, uint32_t overflow, uint32_t irq) {
+  zam_ref_error_regs r;
+  zam_ref_error_registers(m, &r);
+  int ok = r.log_exact && r.irq_exact && (r.info & r.info_mask) == info &&
+           (!(info >> 31) || r.line == line) && r.overflow == overflow && r.irq == irq;
+  if (!ok)
+    printf("  info 0x%08x mask 0x%08x line 0x%llx overflow %u irq %u exact %d %d\n", r.info,
+           r.info_mask, (unsigned long long)r.line, r.overflow, r.irq, r.log_exact, r.irq_exact);
+  return ok;
+}
+
+/* A double-bit error found by a load, then ops on the poisoned beat, the
+   other beat and the same word: one log entry and nothing counted for the
+   POISON answers. A poisoned fill of another line counts once however many
+   ops it answers, and after a clear it is logged with kind 1. */
+static void error_log_poison_answers(void) {
+  zam_ref *m = zam_ref_new();
+  const uint64_t line = 0x500, other = 0x541, third = 0x582;
+  uint64_t mem[8] = {0, 0, 50, 0, 0, 0, 0, 0};
+  int64_t c = 0;
+  int ok = 1;
+  load(m, c++, 1, ZAM_FN_ADD, 3, line << 6 | 16, 0);
+  fill(m, c++, line, mem, 0);
+  zam_ref_ecc_injected(m, c, line, 2, 5, 1);
+  rsp(m, c++, 1, ZAM_ST_OK, 50, 0);
+  c += 40;
+  load(m, c++, 2, ZAM_FN_ADD, 3, line << 6 | 16, 1);
+  rsp(m, c++, 2, ZAM_ST_ECC, 0, 0);
+  ok &= regs_match(m, 0x80000200u, line, 0, 1);
+  load(m, c++, 3, ZAM_FN_ADD, 3, line << 6 | 16, 1);
+  load(m, c++, 4, ZAM_FN_ADD, 3, line << 6 | 24, 1);
+  load(m, c++, 5, ZAM_FN_ADD, 3, line << 6 | 40, 1);
+  rsp(m, c++, 3, ZAM_ST_POISON, 0, 0);
+  rsp(m, c++, 4, ZAM_ST_POISON, 0, 0);
+  rsp(m, c++, 5, ZAM_ST_POISON, 0, 0);
+  ok &= regs_match(m, 0x80000200u, line, 0, 1);
+  c += 20;
+  load(m, c++, 6, ZAM_FN_ADD, 3, other << 6, 1);
+  load(m, c++, 7, ZAM_FN_ADD, 3, other << 6 | 8, 1);
+  fill(m, c++, other, mem, 2);
+  rsp(m, c++, 6, ZAM_ST_POISON, 0, 0);
+  rsp(m, c++, 7, ZAM_ST_POISON, 0, 0);
+  ok &= regs_match(m, 0x80000200u, line, 1, 3);
+  zam_ref_errlog_clear(m, c++);
+  zam_ref_irq_clear(m, c++, 3);
+  c += 20;
+  load(m, c++, 8, ZAM_FN_ADD, 3, third << 6, 1);
+  fill(m, c++, third, mem, 1);
+  rsp(m, c++, 8, ZAM_ST_POISON, 0, 0);
+  ok &= regs_match(m, 0x80000001u, third, 0, 2);
+  result(ok, "error registers: one entry per double-bit error and poisoned fill, none for POISON");
+  finish(m, 0, "double-bit error and poisoned fill, then POISON answers");
+}
+
+/* Two flipped words read by one 16-byte compare log the lower word and
+   count the other, and after a clear a poisoned fill is logged afresh. */
+static void error_log_order(void) {
+  zam_ref *m = zam_ref_new();
+  const uint64_t line = 0x600, other = 0x641;
+  uint64_t mem[8] = {0, 0, 7, 9, 0, 0, 0, 0};
+  int64_t c = 0;
+  int ok = 1;
+  load(m, c++, 1, ZAM_FN_ADD, 3, line << 6 | 24, 0);
+  fill(m, c++, line, mem, 0);
+  zam_ref_ecc_injected(m, c, line, 3, 10, 1);
+  rsp(m, c++, 1, ZAM_ST_OK, 9, 0);
+  c += 40;
+  load(m, c++, 2, ZAM_FN_ADD, 3, line << 6 | 16, 0);
+  zam_ref_ecc_injected(m, c, line, 2, 20, 1);
+  rsp(m, c++, 2, ZAM_ST_OK, 7, 0);
+  c += 40;
+  req(m, c++, 3, ZAM_OP_COMPARE, 0, 4, 0, line << 6 | 16, 1, 1, 7, 9);
+  rsp(m, c++, 3, ZAM_ST_ECC, 0, 0);
+  ok &= regs_match(m, 0x80000200u, line, 1, 1);
+  zam_ref_errlog_clear(m, c++);
+  c += 20;
+  load(m, c++, 4, ZAM_FN_ADD, 3, other << 6, 1);
+  load(m, c++, 5, ZAM_FN_ADD, 3, line << 6 | 48, 1);
+  fill(m, c++, other, mem, 1);
+  rsp(m, c++, 4, ZAM_ST_POISON, 0, 0);
+  rsp(m, c++, 5, ZAM_ST_POISON, 0, 0);
+  zam_ref_error_regs r;
+  zam_ref_error_registers(m, &r);
+  ok &= r.log_exact && r.overflow == 0 && (r.info & r.info_mask) == 0x80000001u;
+  result(ok, "error registers: two words in one pass, exact log after a clear");
+  finish(m, 0, "16-byte compare over two flipped words");
+}
+
 static void unit_reset(void) {
   zam_ref *m = zam_ref_new();
   const uint64_t line = 0x800;
@@ -1348,6 +1438,8 @@ int main(int argc, char **argv) {
   barrier_clear();
   for (int v = 0; v < 6; v++) barrier_clear_queued(v);
   unit_reset();
+  error_log_poison_answers();
+  error_log_order();
 
   for (unsigned seed = 1; seed <= seeds; seed++) random_traffic(seed, 0);
   for (unsigned seed = 1; seed <= seeds; seed++) random_traffic(seed, 1 + (seed - 1) % 6);

@@ -96,6 +96,27 @@ package zam_ref_pkg;
     input int offered
   );
 
+  // ERROR REGISTERS
+  import "DPI-C" function void zam_dpi_errlog_clear(
+    input chandle model,
+    input longint cycle
+  );
+  import "DPI-C" function void zam_dpi_irq_clear(
+    input chandle model,
+    input longint cycle,
+    input int bits
+  );
+  import "DPI-C" function void zam_dpi_error_registers(
+    input chandle model,
+    output int info,
+    output int info_mask,
+    output longint line,
+    output int overflow,
+    output int irq,
+    output int log_exact,
+    output int irq_exact
+  );
+
   // RESULTS
   import "DPI-C" function void zam_dpi_final_check(input chandle model);
   import "DPI-C" function int zam_dpi_errors(input chandle model);

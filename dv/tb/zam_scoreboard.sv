@@ -107,6 +107,38 @@ class zam_scoreboard;
     report();
   endfunction
 
+  // ERROR REGISTERS
+  function void errlog_clear(longint cycle);
+    zam_ref_pkg::zam_dpi_errlog_clear(model, cycle);
+  endfunction
+
+  function void irq_clear(longint cycle, bit [7:0] bits);
+    zam_ref_pkg::zam_dpi_irq_clear(model, cycle, int'(bits));
+  endfunction
+
+  // ERRLOG_INFO with the mask of the bits the model predicts, the logged
+  // line, ERRLOG_OVERFLOW and IRQ_STATUS bits 1:0. Exact is low when the
+  // model cannot tell which error came first or what a readout found.
+  function void error_registers(output bit [31:0] info, output bit [31:0] info_mask,
+                                output bit [41:0] line, output bit [31:0] overflow,
+                                output bit [1:0] irq, output bit exact);
+    int info_value;
+    int mask_value;
+    longint line_value;
+    int overflow_value;
+    int irq_value;
+    int log_exact;
+    int irq_exact;
+    zam_ref_pkg::zam_dpi_error_registers(model, info_value, mask_value, line_value,
+                                         overflow_value, irq_value, log_exact, irq_exact);
+    info = 32'(info_value);
+    info_mask = 32'(mask_value);
+    line = 42'(line_value);
+    overflow = 32'(overflow_value);
+    irq = 2'(irq_value);
+    exact = log_exact != 0 && irq_exact != 0;
+  endfunction
+
   // RESULTS
   function int errors();
     return zam_ref_pkg::zam_dpi_errors(model);

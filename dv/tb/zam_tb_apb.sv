@@ -69,6 +69,11 @@ class zam_tb_apb;
         bit offered = o.evt_valid && o.evt_type && o.evt_barrier == id;
         sb.barrier_clear(cycle, id, offered ? int'(o.evt_generation) : -1);
       end
+      if (current.write && current.addr == 12'h02C && current.strb[0] && current.data[0] &&
+          !o.pslverr)
+        sb.errlog_clear(cycle);
+      if (current.write && current.addr == 12'h010 && current.strb[0] && !o.pslverr)
+        sb.irq_clear(cycle, current.data[7:0]);
       completed++;
       rdata[completed] = o.prdata;
       slverr[completed] = o.pslverr;

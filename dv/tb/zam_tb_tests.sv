@@ -510,6 +510,7 @@ class zam_tb_tests;
       "poison_recall_evict": test_poison_recall_evict();
       "poison_random_mix": test_poison_random_mix();
       "poison_fill_meets_ecc": test_poison_fill_meets_ecc();
+      "poison_no_recount": test_poison_no_recount();
       "race_storm": test_race_storm();
       "ecc_double_merge_run": test_ecc_double_merge_run();
       "reset_inputs_held": test_reset_inputs_held();

@@ -737,3 +737,87 @@ task test_poison_fill_meets_ecc();
               "the sweep did not cross from fill first to ECC first: %s", pattern));
   finish(1'b1, $sformatf("33 offsets, log by offset %s (P poisoned fill, E ECC)", pattern), "");
 endtask
+
+// POISON ANSWERS COUNT NOTHING
+// A double-bit flip lands in word w of a resident line through an
+// AtomicStore ADD of 0, and the line stays idle for a while, because an op
+// accepted right after the carrier may read the word through forwarding and
+// write it back clean. An AtomicLoad ADD then finds the error and poisons
+// the beat, and a second one on the same word, on another word of the beat
+// or on the other beat gets POISON. It is sent after the first answer or
+// right behind the first, where it may merge. Only the ECC error may be
+// logged or counted, with the registers as the model predicts them.
+task check_error_registers(string what);
+  bit [31:0] info;
+  bit [31:0] mask;
+  bit [41:0] line;
+  bit [31:0] overflow;
+  bit [1:0] irq;
+  bit exact;
+  bit [31:0] value;
+  env.sb.error_registers(info, mask, line, overflow, irq, exact);
+  expect_true(exact, $sformatf("%s: the model cannot order the errors, so the log is unknown", what
+              ));
+  apb_read(REG_ERRLOG_INFO, value);
+  expect_true((value & mask) == info, $sformatf(
+              "%s: ERRLOG_INFO 0x%08x, expected 0x%08x under mask 0x%08x", what, value, info, mask));
+  if (info[31]) begin
+    apb_expect(REG_ERRLOG_ADDR_LO, line[31:0], {what, ": ERRLOG_ADDR_LO"});
+    apb_expect(REG_ERRLOG_ADDR_HI, 32'(line[41:32]), {what, ": ERRLOG_ADDR_HI"});
+  end
+  apb_expect(REG_ERRLOG_OVERFLOW, overflow, {what, ": ERRLOG_OVERFLOW"});
+  apb_read(REG_IRQ_STATUS, value);
+  expect_true(value[1:0] == irq, $sformatf(
+              "%s: IRQ_STATUS bits 1:0 read %b, expected %b", what, value[1:0], irq));
+endtask
+
+task test_poison_no_recount();
+  string shapes[3] = '{"same word", "same beat", "other beat"};
+  int reached = 0;
+  for (int round = 0; round < 12; round++) begin
+    bit [41:0] line = line_in(round, 3400);
+    int word = round < 6 ? 2 : 6;
+    int shape = round % 3;
+    bit back_to_back = (round / 3) % 2 == 1;
+    int second_word = shape == 0 ? word : (shape == 1 ? word ^ 1 : word ^ 4);
+    string what = $sformatf("word %0d then %s", word, shapes[shape]);
+    int first;
+    int second;
+    zam_tb_done_t d_first;
+    zam_tb_done_t d_second;
+
+    if (back_to_back) what = {what, " back to back"};
+
+    // Flip carried by an AtomicStore
+    warm('{line});
+    apb_write(REG_ERRLOG_CLEAR, 32'h1);
+    apb_write(REG_IRQ_STATUS, 32'h3F);
+    apb_write(REG_ECC_INJECT, 32'd5 << 8 | 32'h3);
+    env.home.inject_armed = 1'b1;
+    env.home.inject_line = line;
+    env.home.inject_word = 3'(word);
+    env.home.inject_bit = 7'd5;
+    env.home.inject_double = 1'b1;
+    void'(send(make_op(ZAM_OP_STORE, ZAM_FN_ADD, ZAM_SIZE_8, addr_of(line, 8 * word), 128'd0)));
+    wait_home_idle();
+    wait_inject_done();
+    step(40);
+
+    // ECC, then POISON
+    first = load_add(addr_of(line, 8 * word), 64'd1);
+    if (!back_to_back) wait_done(first, d_first);
+    second = load_add(addr_of(line, 8 * second_word), 64'd1);
+    wait_done(first, d_first);
+    wait_done(second, d_second);
+    expect_true(d_first.status == ZAM_ST_ECC, $sformatf(
+                "%s: first load answered %0d, expected ECC", what, d_first.status));
+    expect_true(d_second.status == ZAM_ST_POISON, $sformatf(
+                "%s: second load answered %0d, expected POISON", what, d_second.status));
+    if (d_first.status == ZAM_ST_ECC && d_second.status == ZAM_ST_POISON) reached++;
+    settle(16);
+    check_error_registers(what);
+    apb_expect(REG_CNT_ECC_SINGLE, 32'h0, {what, ": CNT_ECC_SINGLE"});
+  end
+  finish(reached == 12, $sformatf("%0d rounds of ECC then POISON", reached), $sformatf(
+         "case not covered: %0d of 12 rounds had ECC then POISON", reached));
+endtask
