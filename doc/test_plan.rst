@@ -420,6 +420,10 @@ Error, register and reset tests
      - ten resets in random traffic, every valid and ready input kept high through the first reset cycle, pending fills, acknowledges and recalls offered in it
      - no output moves in reset, nothing from before a reset answered after it, registers at reset values, traffic after each reset against the model, every input class held at least once
      - all
+   * - ``reset_after_apb_setup``
+     - one-cycle resets in the cycle after the setup phase of an APB read of ID or write of CTRL, idle and in random traffic, with PSEL and PENABLE kept high in the reset cycle or PSEL dropped (APB model knob ``run_into_reset``), then a read of ID set up in the first cycle after the reset
+     - no checker fires, no access completes across the reset, the read after it completes with one wait state and returns 0x5A414D01, ``CTRL`` at its reset value, the ports as for ``reset_mid_traffic``, every case reached
+     - all
    * - ``reset_in_moved_cycles``
      - 124 resets, of one cycle and of two to six in turn, each swept from one cycle before to two or three cycles after its event: a recall write-back handoff of an idle line and of a line with three queued adds, a fill beat 0, a last beat and last beats on both lanes in one cycle with poison rotating over the beats, and the first chain queue pop after a set-full hold with six hits queued behind it. A burst of ops, a recall of a line held before the reset and an APB read start in the first cycle after each reset (home node knob ``fence_on_reset``)
      - no response for an ID in flight at a reset, no write-back of a line held before it, the first-cycle recall answered not present, only lines asked for since the reset held, ``ERRLOG_INFO`` and ``IRQ_STATUS`` zero, the ports as for ``reset_mid_traffic``, the traffic against the model, and each case reached at least twice with each reset length: the handoff cycle, the release cycle after it, the cycle after a beat 0, a last beat, a poisoned beat and a pair of last beats, the pop cycle and the cycle after a pop with an op behind it

@@ -22,6 +22,12 @@ class zam_tb_apb;
   bit [3:0] pstrb;
   local int phase;  // 0 idle, 1 setup, 2 access
 
+  // A setup phase in the cycle before a reset goes on to its access phase
+  // in the first reset cycle, as a master reset by the same synchronous
+  // reset does. Otherwise PSEL drops as the reset starts.
+  bit run_into_reset = 1'b0;
+  local bit carried;
+
   function new(zam_scoreboard sb_h);
     sb = sb_h;
     reset();
@@ -34,7 +40,8 @@ class zam_tb_apb;
     rdata.delete();
     slverr.delete();
     phase = 0;
-    drive_idle();
+    if (!carried) drive_idle();
+    carried = 1'b0;
   endfunction
 
   local function void drive_idle();
@@ -80,7 +87,14 @@ class zam_tb_apb;
       phase = 0;
       drive_idle();
     end
-    if (next_in_reset) return;
+    if (phase == 0) drive_idle();
+    if (next_in_reset) begin
+      if (run_into_reset && phase == 1) begin
+        penable = 1'b1;
+        carried = 1'b1;
+      end
+      return;
+    end
     if (phase == 1) begin
       phase   = 2;
       penable = 1'b1;

@@ -514,6 +514,7 @@ class zam_tb_tests;
       "race_storm": test_race_storm();
       "ecc_double_merge_run": test_ecc_double_merge_run();
       "reset_inputs_held": test_reset_inputs_held();
+      "reset_after_apb_setup": test_reset_after_apb_setup();
       "lookup_after_alloc_release": test_lookup_after_alloc_release();
       "recall_release_append": test_recall_release_append();
       "fill_beats_back_to_back": test_fill_beats_back_to_back();

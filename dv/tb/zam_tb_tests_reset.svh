@@ -115,3 +115,66 @@ task test_reset_inputs_held();
   finish(1'b1, $sformatf("%0d resets; inputs high in the first reset cycle, of them high before:%s", env.resets, figure),
          "");
 endtask
+
+// RESET AFTER AN APB SETUP PHASE
+// An APB read of ID or a write of CTRL has its setup phase in the cycle
+// before a one-cycle reset. One master keeps PSEL and raises PENABLE in the
+// reset cycle, the other drops PSEL as rst_ni falls. The access must be
+// discarded without a checker firing, and a read of ID set up in the first
+// cycle after the reset must complete with one wait state. Half the cases
+// land in random traffic, which resumes against the model after the reset.
+task test_reset_after_apb_setup();
+  zam_tb_lines_t lines = traffic_lines(40);
+  int reached = 0;
+  for (int index = 0; index < 8; index++) begin
+    bit write = index[0];
+    bit carry = index[1];
+    bit busy = index[2];
+    string what = $sformatf("%s with PSEL %s in the reset cycle%s", write ? "write of CTRL" : "read of ID",
+                            carry ? "and PENABLE high" : "low", busy ? ", in traffic" : "");
+    bit setup_seen;
+    bit reset_pins_seen;
+    int ticket;
+    bit [31:0] value;
+
+    // Setup phase in the cycle before the reset
+    if (busy) random_traffic(lines, 400);
+    step(busy ? 30 + env.rng.below(60) : 4);
+    while (env.apb.queue.size() > 0 || env.apb.completed < env.apb.issued) step(1);
+    env.apb.run_into_reset = carry;
+    void'(env.apb.post(write, write ? REG_CTRL : REG_ID, 32'h0, write ? 4'h1 : 4'h0));
+    step(1);
+    setup_seen = env.apb.psel && !env.apb.penable && env.apb.pwrite == write;
+    env.request_reset(1);
+    step(1);
+    reset_pins_seen = carry ? env.apb.psel && env.apb.penable : !env.apb.psel;
+    expect_true(!env.drv.rst_n, $sformatf("%s: rst_ni not low in the cycle after the setup phase",
+                                          what));
+
+    // Read of ID set up in the first cycle after the reset
+    ticket = env.apb.post(1'b0, REG_ID, 32'h0, 4'h0);
+    step(4);
+    expect_true(first_cycles_ok(1'b0, 1'b0), $sformatf(
+                "%s: ports after the reset did not behave as specified", what));
+    while (env.apb.completed < ticket) step(1);
+    expect_true(ticket == 1 && env.apb.completed == 1, $sformatf(
+                "%s: an APB access completed across the reset", what));
+    expect_true(!env.apb.slverr[ticket] && env.apb.rdata[ticket] == 32'h5A41_4D01, $sformatf(
+                "%s: read of ID after the reset returned 0x%08x with PSLVERR %0d",
+                what,
+                env.apb.rdata[ticket],
+                env.apb.slverr[ticket]
+                ));
+    apb_read(REG_CTRL, value);
+    expect_true(value == 32'h1, $sformatf("%s: CTRL reads 0x%08x after the reset, expected 0x1",
+                                          what, value));
+    if (setup_seen && reset_pins_seen) reached++;
+    if (busy) begin
+      random_traffic(lines, 300);
+      wait_home_idle();
+    end
+  end
+  env.apb.run_into_reset = 1'b0;
+  finish(reached == 8, $sformatf("%0d resets after an APB setup phase", reached), $sformatf(
+         "case not covered: %0d of 8 resets fell in the cycle after an APB setup phase", reached));
+endtask
