@@ -7,7 +7,7 @@ The block is verified at two levels. Each hard unit has its own self-checking te
 Top-level testbench
 ===================
 
-The top-level testbench drives ``zam_top`` through bus-functional models of the home node, the LLC slice, the recall agent, the event sink and the APB host. A scoreboard passes every accepted request, fill, write-back, recall, response and event to the C reference model over DPI. The model executes each line's queue serially in acceptance order and keeps one hypothesis per outcome that the specification leaves free (where a recall splits a queue, forwarding of an injected error, a barrier arrival racing its release), so every test below checks every response, write-back and event without timing knowledge. The models also check the channel rules (valid held with a stable payload, tag reuse, no ReadUnique for a line under recall or with an unacknowledged write-back), and a watchdog fails a test that stops making progress.
+The top-level testbench drives ``zam_top`` through bus-functional models of the home node, the LLC slice, the recall agent, the event sink and the APB host. A scoreboard passes every accepted request, fill, write-back, recall, response and event to the C reference model over DPI. The model executes each line's queue serially in acceptance order and keeps one hypothesis per outcome that the specification leaves free (where a recall splits a queue, forwarding of an injected error, a barrier arrival racing its release), so every test below checks every response, write-back and event without timing knowledge. The model also predicts the error log, ``ERRLOG_OVERFLOW`` and the ``ECC_DOUBLE`` and ``POISON`` bits of ``IRQ_STATUS`` from the ECC answers and poisoned fills it has seen, as long as no two errors can have swapped order. When a barrier is cleared, the APB model tells it which release of that barrier the event channel offers, because only that one may still leave. The models also check the channel rules (valid held with a stable payload, tag reuse, no ReadUnique for a line under recall or with an unacknowledged write-back), and a watchdog fails a test that stops making progress.
 
 At the end of each test every line still held is evicted or read back, so its final image is compared with serial execution as well. A test prints its measured figure in its PASS line and fails when a figure misses its target.
 
