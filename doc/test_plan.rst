@@ -7,7 +7,7 @@ The block is verified at two levels. Each hard unit has its own self-checking te
 Top-level testbench
 ===================
 
-The top-level testbench drives ``zam_top`` through bus-functional models of the home node, the LLC slice, the recall agent, the event sink and the APB host. A scoreboard passes every accepted request, fill, write-back, recall, response and event to the C reference model over DPI. The model executes each line's queue serially in acceptance order and keeps one hypothesis per outcome that the specification leaves free (where a recall splits a queue, forwarding over an injected error inside the window that the specification allows, a barrier arrival racing its release), so every test below checks every response, write-back and event without timing knowledge. The models also check the channel rules (valid held with a stable payload, tag reuse, no ReadUnique for a line under recall or with an unacknowledged write-back), and a watchdog fails a test that stops making progress.
+The top-level testbench drives ``zam_top`` through bus-functional models of the home node, the LLC slice, the recall agent, the event sink and the APB host. A scoreboard passes every accepted request, fill, write-back, recall, response and event to the C reference model over DPI. The model executes each line's queue serially in acceptance order and keeps one hypothesis per outcome that the specification leaves free (where a recall splits a queue, forwarding over an injected error inside the window that the specification allows, a barrier arrival racing its release), so every test below checks every response, write-back and event without timing knowledge. The model also predicts the error log, ``ERRLOG_OVERFLOW`` and the ``ECC_DOUBLE`` and ``POISON`` bits of ``IRQ_STATUS`` from the ECC answers and poisoned fills it has seen, as long as no two errors can have swapped order. When a barrier is cleared, the APB model tells it which release of that barrier the event channel offers, because only that one may still leave. The models also check the channel rules (valid held with a stable payload, tag reuse, no ReadUnique for a line under recall or with an unacknowledged write-back), and a watchdog fails a test that stops making progress.
 
 At the end of each test every line still held is evicted or read back, so its final image is compared with serial execution as well. A test prints its measured figure in its PASS line and fails when a figure misses its target.
 
@@ -256,6 +256,14 @@ Barrier and wait tests
      - ``BARRIER_CLEAR`` with a partial count and with a pending release
      - indices and release count
      - U5
+   * - ``barrier_clear_queued``
+     - one-participant barriers 5, 6 and 7 completing with events stalled, so the release of 5 is offered and the others wait, then a clear of 6 (or of 7 with three waiting) and the channel opened five cycles later. The cleared barrier is used again once the channel is idle
+     - the releases of the other barriers only, none of the cleared barrier in 120 cycles, then exactly one after its new completion, and the release of 5 offered and stalled at each clear
+     - U5
+   * - ``barrier_rsp_held``
+     - responses stalled while eight, five and two arrivals at 50-participant barriers are followed by a one-participant barrier, events ready. Then, with events stalled too, a one-participant barrier completes generations 0 and 1, nine, six, three or no other arrivals follow, then generation 0 again. Events open 100 cycles later, responses 100 cycles after that
+     - release within 8 cycles of the completing arrival while earlier answers are held. The third arrival answered BARRIER_BUSY with two releases when it was accepted more than 16 cycles before the first release, OK with three when accepted more than 16 cycles after. Each case reached at least once with answers held back, whatever the number of answers the request port lets wait
+     - U5
    * - ``wait_basic``
      - armed and refused WAITs, a failed compare, a store
      - statuses, one WRITE wake, none for the refused WAIT
@@ -344,6 +352,10 @@ Error, register and reset tests
      - a read of a word with an injected double-bit error and a poisoned fill of another line, the fill released from 12 cycles before to 20 cycles after the read
      - exactly one of the two logged, with its kind, line and word, ``ERRLOG_OVERFLOW`` of one, both ``IRQ_STATUS`` bits, and the sweep logs each of them at some offset
      - U6
+   * - ``poison_no_recount``
+     - twelve resident lines, each with a double-bit flip in word 2 or 6 carried by an AtomicStore ADD of 0 and left idle for 40 cycles, then an AtomicLoad ADD on the word and a second one on the same word, another word of the beat or the other beat, sent after the first answer or right behind it
+     - ECC then POISON in every round, ``ERRLOG_INFO``, the logged line, ``ERRLOG_OVERFLOW`` and ``IRQ_STATUS`` as the reference model predicts them (one entry for the ECC error, nothing for the POISON answers), ``CNT_ECC_SINGLE`` zero
+     - U6
    * - ``ecc_single``
      - single-bit injections at data and check bits, one read only by an eviction
      - ``CNT_ECC_SINGLE``, no log, clean write-back
@@ -407,6 +419,10 @@ Error, register and reset tests
    * - ``reset_inputs_held``
      - ten resets in random traffic, every valid and ready input kept high through the first reset cycle, pending fills, acknowledges and recalls offered in it
      - no output moves in reset, nothing from before a reset answered after it, registers at reset values, traffic after each reset against the model, every input class held at least once
+     - all
+   * - ``reset_after_apb_setup``
+     - one-cycle resets in the cycle after the setup phase of an APB read of ID or write of CTRL, idle and in random traffic, with PSEL and PENABLE kept high in the reset cycle or PSEL dropped (APB model knob ``run_into_reset``), then a read of ID set up in the first cycle after the reset
+     - no checker fires, no access completes across the reset, the read after it completes with one wait state and returns 0x5A414D01, ``CTRL`` at its reset value, the ports as for ``reset_mid_traffic``, every case reached
      - all
    * - ``reset_in_moved_cycles``
      - 124 resets, of one cycle and of two to six in turn, each swept from one cycle before to two or three cycles after its event: a recall write-back handoff of an idle line and of a line with three queued adds, a fill beat 0, a last beat and last beats on both lanes in one cycle with poison rotating over the beats, and the first chain queue pop after a set-full hold with six hits queued behind it. A burst of ops, a recall of a line held before the reset and an APB read start in the first cycle after each reset (home node knob ``fence_on_reset``)

@@ -22,6 +22,12 @@ class zam_tb_apb;
   bit [3:0] pstrb;
   local int phase;  // 0 idle, 1 setup, 2 access
 
+  // A setup phase in the cycle before a reset goes on to its access phase
+  // in the first reset cycle, as a master reset by the same synchronous
+  // reset does. Otherwise PSEL drops as the reset starts.
+  bit run_into_reset = 1'b0;
+  local bit carried;
+
   function new(zam_scoreboard sb_h);
     sb = sb_h;
     reset();
@@ -34,7 +40,8 @@ class zam_tb_apb;
     rdata.delete();
     slverr.delete();
     phase = 0;
-    drive_idle();
+    if (!carried) drive_idle();
+    carried = 1'b0;
   endfunction
 
   local function void drive_idle();
@@ -59,19 +66,35 @@ class zam_tb_apb;
   endfunction
 
   // The scoreboard hears of a barrier clear in the cycle it takes effect,
-  // ahead of any arrival accepted in that cycle.
+  // ahead of any arrival accepted and any event taken in that cycle, and
+  // learns which release of the barrier the event channel offers then.
   function void tick(longint cycle, const ref zam_tb_out_t o, bit next_in_reset);
     if (phase == 2 && o.pready) begin
       if (current.write && current.addr == 12'h060 && current.strb[3] && current.data[31] &&
+          !o.pslverr) begin
+        bit [7:0] id = current.strb[0] ? current.data[7:0] : 8'h0;
+        bit offered = o.evt_valid && o.evt_type && o.evt_barrier == id;
+        sb.barrier_clear(cycle, id, offered ? int'(o.evt_generation) : -1);
+      end
+      if (current.write && current.addr == 12'h02C && current.strb[0] && current.data[0] &&
           !o.pslverr)
-        sb.barrier_clear(cycle, current.strb[0] ? current.data[7:0] : 8'h0);
+        sb.errlog_clear(cycle);
+      if (current.write && current.addr == 12'h010 && current.strb[0] && !o.pslverr)
+        sb.irq_clear(cycle, current.data[7:0]);
       completed++;
       rdata[completed] = o.prdata;
       slverr[completed] = o.pslverr;
       phase = 0;
       drive_idle();
     end
-    if (next_in_reset) return;
+    if (phase == 0) drive_idle();
+    if (next_in_reset) begin
+      if (run_into_reset && phase == 1) begin
+        penable = 1'b1;
+        carried = 1'b1;
+      end
+      return;
+    end
     if (phase == 1) begin
       phase   = 2;
       penable = 1'b1;
