@@ -213,6 +213,8 @@ The pipeline never stalls. The write stage is at one depth for every op, so two 
 
 The old value at P2 comes from one of three sources: the low or the high word of the P3 result, or a value chosen at P1 from the bank and the older passes (with the FP word of the write stage). The ALU computes the add, the compare and the logic result for each source in parallel and picks the result afterwards, in one AND-OR level whose selects all come from registers. The loop from the P3 result back to itself is therefore one 64-bit add and that select.
 
+At P1 a pass reports the single- and double-bit errors of the bank words it uses, one report per bank, and a double-bit error sets the poison bit of the word's beat. A pass on a line that already has a poisoned beat is answered POISON and reports and poisons nothing, so the error of a line is logged and counted once whether or not its operations were merged. A readout for write-back or recall still reports every error it finds, also in a poisoned beat. The line buffer checker asserts both rules.
+
 Bank ports are shared by priority. The pipeline reads at P0 and writes at P5. Fill words and readout words use the ports it leaves free. A word that has waited 8 cycles makes the line buffer ask for an issue bubble.
 
 Response

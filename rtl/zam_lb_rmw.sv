@@ -284,18 +284,21 @@ module zam_lb_rmw
   // POISON AND DOUBLE-BIT ERRORS
   // A double-bit error counts only when the bank word is used. The poison bit
   // is set at the end of decode, so every younger pass on the line sees it in
-  // its own decode stage.
+  // its own decode stage. A pass on a line that is already poisoned reports
+  // and poisons nothing, because its POISON answer must not count again.
   logic [1:0] double_used;
   logic [1:0] single_used;
   logic       line_poisoned;
   logic       decode_ecc;
+  logic       decode_report;
 
   assign double_used = decode_double & bank_used & decode_half;
   assign single_used = decode_single & bank_used & decode_half;
   assign line_poisoned = |poison_i[op_q[1].slot];
   assign decode_ecc = |double_used;
+  assign decode_report = valid_q[1] & ~line_poisoned;
 
-  assign ecc_poison_valid_o = valid_q[1] & decode_ecc;
+  assign ecc_poison_valid_o = decode_report & decode_ecc;
   assign ecc_poison_slot_o = op_q[1].slot;
 
   always_comb begin
@@ -329,10 +332,10 @@ module zam_lb_rmw
     ecc_single_o = '0;
     ecc_double_o = '0;
     for (int half = 0; half < 2; half++) begin
-      if (valid_q[1] && single_used[half]) begin
+      if (decode_report && single_used[half]) begin
         ecc_single_o[decode_word[half]] = 1'b1;
       end
-      if (valid_q[1] && double_used[half]) begin
+      if (decode_report && double_used[half]) begin
         ecc_double_o[decode_word[half]] = 1'b1;
       end
     end

@@ -75,14 +75,16 @@ module zam_line_buffer_chk
     input logic inject_done_i,
 
     // ECC ERRORS AND REPORTS
-    input logic     [ZAM_WORDS-1:0] bank_readout_i,
-    input logic     [ZAM_WORDS-1:0] bank_single_i,
-    input logic     [ZAM_WORDS-1:0] bank_double_i,
-    input logic                     decode_valid_i,
-    input logic     [          1:0] decode_single_i,  // bank words the pass used
-    input logic     [          1:0] decode_double_i,
-    input logic     [ZAM_WORDS-1:0] err_valid_i,
-    input zam_err_t [ZAM_WORDS-1:0] err_i
+    input logic     [ZAM_WORDS-1:0]                bank_readout_i,
+    input logic     [ZAM_WORDS-1:0]                bank_single_i,
+    input logic     [ZAM_WORDS-1:0]                bank_double_i,
+    input logic                                    decode_valid_i,
+    input logic     [          1:0]                decode_single_i,     // bank words the pass used
+    input logic     [          1:0]                decode_double_i,
+    input logic     [ZAM_SLOTS-1:0][ZAM_BEATS-1:0] poison_i,
+    input logic                                    ecc_poison_valid_i,
+    input logic     [ZAM_WORDS-1:0]                err_valid_i,
+    input zam_err_t [ZAM_WORDS-1:0]                err_i
 );
 
   localparam int unsigned COUNT_W = $clog2(ZAM_STAGE_WRITE + 2);
@@ -364,9 +366,12 @@ module zam_line_buffer_chk
   assert property (wake_starve_i |-> starve_cycles_q < SPAN_W'(STARVE_SPAN));
 
   // ECC REPORTS
-  // Every error found in a cycle gets a report in the next, whatever read it.
+  // Every error found in a cycle gets a report in the next, whatever read it,
+  // except in a pass on a poisoned line, which is answered POISON and reports
+  // nothing.
   localparam int unsigned ERR_COUNT_W = $clog2(ZAM_WORDS + 1);
 
+  logic                   decode_poisoned;
   logic [ERR_COUNT_W-1:0] found;
   logic [ERR_COUNT_W-1:0] found_double;
   logic [ERR_COUNT_W-1:0] found_q;
@@ -387,12 +392,14 @@ module zam_line_buffer_chk
       end
     end
     for (int half = 0; half < 2; half++) begin
-      if (decode_valid_i) begin
+      if (decode_valid_i && !decode_poisoned) begin
         found = found + ERR_COUNT_W'(decode_single_i[half] | decode_double_i[half]);
         found_double = found_double + ERR_COUNT_W'(decode_double_i[half]);
       end
     end
   end
+
+  assign decode_poisoned = |poison_i[pass_history_q[0].slot];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -409,6 +416,9 @@ module zam_line_buffer_chk
 
   a_every_double_reported :
   assert property (reported_double == found_double_q);
+
+  a_poisoned_pass_sets_nothing :
+  assert property (decode_valid_i && decode_poisoned |-> !ecc_poison_valid_i);
 
   for (genvar bank = 0; bank < ZAM_WORDS; bank++) begin : g_report
     a_report_names_its_bank :
@@ -497,6 +507,8 @@ bind zam_line_buffer zam_line_buffer_chk u_zam_line_buffer_chk (
     .decode_valid_i         (u_rmw.valid_q[1]),
     .decode_single_i        (u_rmw.single_used),
     .decode_double_i        (u_rmw.double_used),
+    .poison_i               (poison),
+    .ecc_poison_valid_i     (ecc_poison_valid),
     .err_valid_i            (err_valid_o),
     .err_i                  (err_o)
 );

@@ -62,6 +62,7 @@ module tb_line_buffer;
   int phase_errors;
   int multi_report_cycles;  // cycles with two or more error reports
   int readout_doubles;  // uncorrectable words found by readouts
+  int poisoned_bad_reads;  // corrupted bank words read by passes on poisoned lines
   string phase_name;
 
   task automatic fail(string message);
@@ -258,13 +259,16 @@ module tb_line_buffer;
     ecc = 1'b0;
 
     // A word read from the bank shows its corruption; a word still in flight
-    // is forwarded and does not.
+    // is forwarded and does not. A pass on a poisoned line is answered POISON
+    // and neither reports nor poisons anything.
     for (int half = 0; half < words; half++) begin
       int word;
       bit forwarded;
       word = int'(op.word) + half;
       forwarded = m_last_issue[slot][word] >= now - LATENCY;
-      if (!forwarded && flip_weight(m_flip[slot][word]) >= 2) begin
+      if (poisoned) begin
+        if (!forwarded && flip_weight(m_flip[slot][word]) != 0) poisoned_bad_reads++;
+      end else if (!forwarded && flip_weight(m_flip[slot][word]) >= 2) begin
         ecc = 1'b1;
         m_poison[slot][word/4] = 1'b1;
         pass_err_q.push_back('{now + 2, ZAM_ERR_ECC_DOUBLE, word, m_line[slot]});
@@ -1712,6 +1716,45 @@ module tb_line_buffer;
     drain(100);
   endtask
 
+  // Stored single- and double-bit errors, in the beat of the first poisoned
+  // word and in the other beat, read by passes after the line is poisoned.
+  task automatic poisoned_line_tests();
+    int earlier;
+    earlier = poisoned_bad_reads;
+    for (int trial = 0; trial < 8; trial++) begin
+      int slot;
+      int word;
+      int other_beat;
+      int same_beat;
+      slot = find_valid_slot(-1);
+      word = $urandom_range(ZAM_WORDS - 1);
+      other_beat = (word + ZAM_WORDS / 2) % ZAM_WORDS;
+      same_beat = word ^ 1;
+      inject_on(slot, other_beat, $urandom_range(70), 1'b1);
+      inject_on(slot, same_beat, $urandom_range(71), 1'b0);
+      inject_on(slot, word, $urandom_range(70), 1'b1);
+      run_scripted(make_pass(slot, word, random_class(1'b0), random_bytes()));
+      idle(LATENCY + 2);
+
+      run_scripted(make_pass(slot, word, ZAM_CL_ADD, 8));
+      run_scripted(make_pass(slot, other_beat, random_class(1'b0), random_bytes()));
+      run_scripted(make_pass(slot, same_beat, random_class(1'b0), random_bytes()));
+      idle(LATENCY + 2);
+      run_scripted(make_pass(slot, word & ~1, ZAM_CL_CMP, 16));
+      idle(LATENCY + 2);
+
+      // The readout still reports every bad word and poisons both beats.
+      if (trial % 2 == 0) start_fill(slot, 1'b0);
+      else start_recall(slot, $urandom_range(1) == 1);
+      drain(500);
+    end
+    if (poisoned_bad_reads < earlier + 8 * 5) begin
+      fail($sformatf(
+           "%0d bad words read on poisoned lines, expected %0d", poisoned_bad_reads - earlier, 8 * 5
+           ));
+    end
+  endtask
+
   // Several errors in one cycle, each in its own bank, and uncorrectable
   // words found by victim and recall readouts.
   task automatic multi_error_tests();
@@ -1903,6 +1946,7 @@ module tb_line_buffer;
     errors = 0;
     multi_report_cycles = 0;
     readout_doubles = 0;
+    poisoned_bad_reads = 0;
     now = 0;
     ctrl = '0;
     issue_mode = 0;
@@ -1997,6 +2041,10 @@ module tb_line_buffer;
 
     begin_phase("ECC single and double errors");
     ecc_tests();
+    end_phase();
+
+    begin_phase("passes on poisoned lines over bad words");
+    poisoned_line_tests();
     end_phase();
 
     begin_phase("several ECC errors in one cycle");
