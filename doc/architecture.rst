@@ -70,6 +70,8 @@ The ready and valid outputs, ``irq_o`` and the APB select are gated with ``rst_n
 
 Every copy loads ``rst_ni`` directly, so all of them rise in the same cycle, one cycle after ``rst_ni``. The bound checkers of the two containers see the AND of their copies.
 
+Every bound checker is disabled by the reset of the unit it watches. The APB select falls with ``rst_ni``, a cycle before the register block's copy, so a setup phase can lose its access phase inside the block. The host protocol is therefore checked on the ports against ``rst_ni`` by the top-level checker, and the register block's checker keeps only the rules that hold on the gated select. No other unit input is gated with ``rst_ni``.
+
 Yosys merges identical flops (``opt_merge``), which would fold the copies back into one. ``zam_reset_reg`` therefore puts ``(* keep *)`` on the ``always_ff`` of each copy. The attribute has no effect on the variable. Read with the slang frontend, the block keeps all 22 reset flops through ``hierarchy``, ``proc``, ``flatten`` and ``opt -full``.
 
 Main path

@@ -78,8 +78,14 @@ module zam_top_chk
     input logic [  ZAM_BARRIER_W-1:0] evt_barrier_o,
     input logic                       evt_generation_o,
 
-    input logic pready_o,
-    input logic irq_o,
+    input logic                      psel_i,
+    input logic                      penable_i,
+    input logic                      pwrite_i,
+    input logic [ZAM_APB_ADDR_W-1:0] paddr_i,
+    input logic [ZAM_APB_DATA_W-1:0] pwdata_i,
+    input logic [               3:0] pstrb_i,
+    input logic                      pready_o,
+    input logic                      irq_o,
 
     input logic ports_open
 );
@@ -176,6 +182,37 @@ module zam_top_chk
 
   a_closed_after_reset :
   assert property (@(posedge clk_i) rst_ni && !rst_seen_nq |-> !ports_open);
+
+  // HOST PROTOCOL
+  // Checked on the ports against rst_ni, because the select that the register
+  // block sees is gated with rst_ni and its checker leaves reset a cycle
+  // later. A host reset with the unit is idle in the first cycle after it.
+  a_apb_enable_with_select :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
+
+  a_apb_setup_before_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && !penable_i |=> psel_i && penable_i);
+
+  a_apb_access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $past(
+      rst_ni && psel_i
+  ));
+
+  a_apb_access_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      psel_i && penable_i && !pready_o |=> psel_i && penable_i);
+
+  a_apb_access_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ) && $stable(
+      pstrb_i
+  ));
 
   // CHANNELS
   zam_handshake_chk #(
