@@ -20,19 +20,23 @@ module zam_response_evt
   // The event kind follows from the source.
   logic       kind_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       in_valid;
-  logic       in_ready;
+  logic       load;
+  logic       event_valid_q;
+  zam_event_t event_q;
   zam_event_t in_event;
 
   // ARBITRATION
-  // Fields that do not belong to the event type are cleared here, so the
-  // sources need not keep them at zero.
-  assign in_valid = release_evt.valid | wake_evt.valid;
-  assign release_evt.ready = in_ready;
-  assign wake_evt.ready = in_ready & ~release_evt.valid;
+  // The port register takes an event only when it is empty or taken in this
+  // cycle. An event that is not offered on the port therefore stays in its
+  // source, where a barrier clear can still drop it.
+  assign load = rst_ni & (~event_valid_q | evt_ready_i);
+  assign release_evt.ready = load;
+  assign wake_evt.ready = load & ~release_evt.valid;
 
   assign kind_unused = release_evt.evt.kind ^ wake_evt.evt.kind;
 
+  // Fields that do not belong to the event type are cleared here, so the
+  // sources need not keep them at zero.
   always_comb begin
     in_event = '0;
     if (release_evt.valid) begin
@@ -49,19 +53,22 @@ module zam_response_evt
   end
 
   // OUTPUT REGISTER
-  // The skid keeps the event port ready off the sources' ready.
-  zam_skid #(
-      .WIDTH($bits(zam_event_t))
-  ) u_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_event),
-      .out_valid_o(evt_valid_o),
-      .out_ready_i(evt_ready_i),
-      .out_data_o (evt_o)
-  );
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      event_valid_q <= 1'b0;
+    end else if (load) begin
+      event_valid_q <= release_evt.valid | wake_evt.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      event_q <= in_event;
+    end
+  end
+
+  assign evt_valid_o = rst_ni & event_valid_q;
+  assign evt_o = event_q;
 
   // COUNTER PULSES
   always_ff @(posedge clk_i) begin

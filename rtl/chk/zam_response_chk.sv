@@ -178,15 +178,43 @@ module zam_response_chk
       evt_valid_o && evt_ready_i && evt.kind == ZAM_EVT_RELEASE
   ));
 
-  zam_handshake_chk #(
-      .WIDTH($bits(zam_event_t))
-  ) u_release (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(release_valid),
-      .ready_i(release_ready),
-      .data_i (release_event)
-  );
+  // The port register takes a source event only when it is empty or taken,
+  // so no event leaves its source before it is offered on the port. A
+  // barrier clear can withdraw a release offer, so only known values are
+  // checked on that channel here.
+  a_load_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_ready == (!evt_valid_o || evt_ready_i));
+
+  a_release_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid && release_ready |=> evt_valid_o && evt.kind == ZAM_EVT_RELEASE
+          && evt.barrier == $past(
+      release_event.barrier
+  ) && evt.generation == $past(
+      release_event.generation
+  ));
+
+  a_wake_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wake_valid && wake_ready |=> evt_valid_o && evt.kind == ZAM_EVT_WAKE
+          && evt.src_id == $past(
+      wake_event.src_id
+  ) && evt.txn_id == $past(
+      wake_event.txn_id
+  ) && evt.line_addr == $past(
+      wake_event.line_addr
+  ) && evt.reason == $past(
+      wake_event.reason
+  ));
+
+  a_release_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(release_valid));
+
+  a_release_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> !$isunknown(
+      {release_ready, release_event}
+  ));
 
   zam_handshake_chk #(
       .WIDTH($bits(zam_event_t))

@@ -108,6 +108,7 @@ module tb_zam_response;
   int direct_percent;
   int max_members;
   bit allocate_enable;
+  bit random_events;
 
   // split model pipeline
   logic split_valid_pipe[SPLIT_LAT];
@@ -271,13 +272,13 @@ module tb_zam_response;
     end
 
     // event sources
-    if ($urandom_range(0, 99) < 20) begin
+    if (random_events && $urandom_range(0, 99) < 20) begin
       zam_event_t event_value;
       event_value = zam_event_t'({$urandom, $urandom, $urandom});
       event_value.kind = ZAM_EVT_RELEASE;
       release_queue.push_back(event_value);
     end
-    if ($urandom_range(0, 99) < 30) begin
+    if (random_events && $urandom_range(0, 99) < 30) begin
       zam_event_t event_value;
       event_value = zam_event_t'({$urandom, $urandom, $urandom});
       event_value.kind = ZAM_EVT_WAKE;
@@ -374,7 +375,17 @@ module tb_zam_response;
     wake_pulse_expected = evt_valid && evt_ready && evt_type == ZAM_EVT_WAKE;
     release_pulse_expected = evt_valid && evt_ready && evt_type == ZAM_EVT_RELEASE;
 
+    // The port holds one event, so a source event is taken exactly when the
+    // port is empty or taken in this cycle, and otherwise stays in its source.
     check(!(release_evt.valid && wake_evt.ready), "wake taken while a release waits");
+    check(
+        (release_evt.valid && release_evt.ready) || (wake_evt.valid && wake_evt.ready)
+          || (evt_valid && !evt_ready) || !(release_evt.valid || wake_evt.valid),
+        "source event taken when the port frees");
+    check(
+        !((release_evt.valid && release_evt.ready) || (wake_evt.valid && wake_evt.ready))
+          || !evt_valid || evt_ready,
+        "source event kept while the port holds one");
     if (release_evt.valid && release_evt.ready) begin
       release_sent.push_back(release_queue.pop_front());
     end
@@ -485,6 +496,50 @@ module tb_zam_response;
     allocate_enable = 1'b1;
   endtask
 
+  // Events behind a stalled port stay in their sources, and a wake already
+  // offered leaves ahead of a release that comes later.
+  task automatic test_event_port();
+    zam_event_t event_value;
+    drain();
+    random_events = 1'b0;
+    set_phase(100, 0, 100, 0, 1);
+    allocate_enable   = 1'b0;
+    evt_ready_percent = 0;
+    for (int index = 0; index < 2; index++) begin
+      event_value = zam_event_t'({$urandom, $urandom, $urandom});
+      event_value.kind = ZAM_EVT_RELEASE;
+      release_queue.push_back(event_value);
+    end
+    event_value = zam_event_t'({$urandom, $urandom, $urandom});
+    event_value.kind = ZAM_EVT_WAKE;
+    wake_queue.push_back(event_value);
+    run_cycles(10);
+    check(release_queue.size() == 1 && wake_queue.size() == 1,
+          "one event taken from the sources while the port is stalled");
+    check(evt_valid && evt_type == ZAM_EVT_RELEASE, "release offered first");
+    evt_ready_percent = 100;
+    run_cycles(1);
+    evt_ready_percent = 0;
+    run_cycles(1);
+    check(release_queue.size() == 0 && wake_queue.size() == 1, "second release follows");
+    evt_ready_percent = 100;
+    run_cycles(1);
+    evt_ready_percent = 0;
+    run_cycles(3);
+    check(wake_queue.size() == 0 && evt_valid && evt_type == ZAM_EVT_WAKE, "wake offered");
+    event_value = zam_event_t'({$urandom, $urandom, $urandom});
+    event_value.kind = ZAM_EVT_RELEASE;
+    release_queue.push_back(event_value);
+    run_cycles(3);
+    check(release_queue.size() == 1 && evt_type == ZAM_EVT_WAKE,
+          "offered wake held ahead of a release");
+    evt_ready_percent = 100;
+    run_cycles(1);
+    check(release_queue.size() == 0 && wake_sent.size() == 0, "offered wake left first");
+    random_events = 1'b1;
+    drain();
+  endtask
+
   task automatic set_phase(input int ready, input int meta, input int result, input int direct,
                            input int members);
     ready_percent = ready;
@@ -510,6 +565,7 @@ module tb_zam_response;
     txn_counter = 0;
     responses = 0;
     split_requests = 0;
+    random_events = 1'b1;
     model_reset();
     set_phase(100, 100, 100, 0, 1);
     apply_reset(5);
@@ -562,6 +618,8 @@ module tb_zam_response;
     apply_reset(3);
     run_cycles(1000);
     drain();
+
+    test_event_port();
 
     check(split_requests > 0, "split requests seen");
     $display("%0d responses checked", responses);
