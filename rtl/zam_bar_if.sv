@@ -5,7 +5,8 @@ interface zam_bar_if
   logic         valid;
   logic         ready;
   zam_bar_req_t req;
+  logic         credit;  // one response row popped, a cycle late
 
-  modport source(output valid, output req, input ready);
-  modport sink(input valid, input req, output ready);
+  modport source(output valid, output req, input ready, input credit);
+  modport sink(input valid, input req, output ready, output credit);
 endinterface

@@ -2,7 +2,7 @@
 module zam_barrier
   import zam_pkg::*;
 #(
-    parameter int unsigned RSP_DEPTH = 4
+    parameter int unsigned RSP_DEPTH = ZAM_BAR_RSP_DEPTH
 ) (
     input logic      clk_i,
     input logic      rst_ni,
@@ -22,7 +22,6 @@ module zam_barrier
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned RAM_W = 64;
   localparam int unsigned HALF_W = RAM_W / 2;
-  localparam int unsigned CREDIT_W = $clog2(RSP_DEPTH + 1);
 
   // Count and target of one barrier, valid only while its has-target flop is
   // set. RAM contents are never reset, so that flop stands for the whole row
@@ -38,20 +37,14 @@ module zam_barrier
   typedef logic [ZAM_BARRIER_W-1:0] barrier_t;
 
   // ARRIVAL ACCEPT
-  logic [CREDIT_W-1:0] credit_q;  // response queue rows not yet claimed
-  logic                accept;
-  logic                rsp_pop;
+  // Arrivals are never held, so each is judged a fixed time after ingress
+  // took it. Ingress keeps the response queue from overflowing with the
+  // credit returned below.
+  logic accept;
+  logic rsp_pop;
 
-  assign arrive.ready = rst_ni & (credit_q != '0);
+  assign arrive.ready = rst_ni;
   assign accept = arrive.valid & arrive.ready;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      credit_q <= CREDIT_W'(RSP_DEPTH);
-    end else begin
-      credit_q <= credit_q - CREDIT_W'(accept) + CREDIT_W'(rsp_pop);
-    end
-  end
 
   // STATE RAM
   // Two barriers share a row, and each write touches only its own half.
@@ -102,18 +95,17 @@ module zam_barrier
   logic [1:0][ZAM_BARRIERS-1:0] pending_q;  // release owed, by completed generation
 
   // RELEASES IN FLIGHT
-  // A release handed to the event arbiter can wait in its skid buffer, yet it
-  // must still make arrivals of its generation BUSY until the event port takes
-  // it. The arbiter keeps releases in order, so the handed-over releases are
-  // queued here and the head leaves on its sent pulse.
-  localparam int unsigned FLIGHT_DEPTH = 4;
+  // A release handed to the event arbiter waits in its port register, yet it
+  // must still make arrivals of its generation BUSY until the sent pulse, a
+  // cycle after the port takes it. One release sits in the port register and
+  // at most one more has its pulse on the way, so two slots are enough.
+  localparam int unsigned FLIGHT_DEPTH = 2;
 
   logic       [FLIGHT_DEPTH-1:0] flight_valid_q;
   logic       [FLIGHT_DEPTH-1:0] flight_live_q;  // not cleared since hand-over
   barrier_t   [FLIGHT_DEPTH-1:0] flight_barrier_q;
   logic       [FLIGHT_DEPTH-1:0] flight_generation_q;
   logic       [FLIGHT_DEPTH-1:0] flight_hit;
-  logic                          flight_full;
 
   // FORWARDING
   // The RAM returns the old row when it is read in the cycle of a write, so
@@ -193,25 +185,33 @@ module zam_barrier
   end
 
   // RESPONSE QUEUE
-  // The credit counts queue rows and the arrival in the update stage, so a
-  // push always finds room and ready drops only for a full queue.
-  zam_direct_rsp_t rsp_row;
-  logic            rsp_push_ready;
+  // Ingress counts its arrivals until their rows leave, so a push always
+  // finds room. Rows keep only the completion flag and the count.
+  typedef struct packed {
+    zam_entry_t                 entry;
+    zam_status_e                status;
+    logic                       complete;
+    logic [ZAM_BAR_FIELD_W-1:0] count;
+  } rsp_row_t;
+
+  rsp_row_t rsp_row;
+  rsp_row_t rsp_head;
+  logic     rsp_push_ready;
 
   always_comb begin
     rsp_row        = '0;
     rsp_row.entry  = update_req_q.entry;
     rsp_row.status = status;
     if (status == ZAM_ST_OK) begin
-      rsp_row.data[ZAM_BAR_FIELD_W]     = complete;
-      rsp_row.data[ZAM_BAR_FIELD_W-1:0] = count_before[ZAM_BAR_FIELD_W-1:0];
+      rsp_row.complete = complete;
+      rsp_row.count    = count_before[ZAM_BAR_FIELD_W-1:0];
     end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // The credit tracks occupancy, so the queue count is not needed.
+  // The ingress credit tracks occupancy, so the queue count is not needed.
   zam_fifo #(
-      .WIDTH($bits(zam_direct_rsp_t)),
+      .WIDTH($bits(rsp_row_t)),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_queue (
       .clk_i       (clk_i),
@@ -221,20 +221,36 @@ module zam_barrier
       .push_data_i (rsp_row),
       .pop_valid_o (response.valid),
       .pop_ready_i (response.ready),
-      .pop_data_o  (response.rsp),
+      .pop_data_o  (rsp_head),
       .count_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  always_comb begin
+    response.rsp        = '0;
+    response.rsp.entry  = rsp_head.entry;
+    response.rsp.status = rsp_head.status;
+    response.rsp.data   = ZAM_RET_W'({rsp_head.complete, rsp_head.count});
+  end
+
   assign rsp_pop = response.valid & response.ready;
+
+  // CREDIT RETURN
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      arrive.credit <= 1'b0;
+    end else begin
+      arrive.credit <= rsp_pop;
+    end
+  end
 
   // RELEASE SELECTION
   // The barrier held in the output register and a barrier cleared in this
   // cycle are masked, so neither can be loaded twice or after its clear.
   logic                        out_valid_q;
-  logic                        out_live_q;  // its pending bit is still set
   barrier_t                    out_barrier_q;
   logic                        out_generation_q;
+  logic                        out_cleared;
   logic                        release_taken;
   logic                        out_load;
   logic     [ZAM_BARRIERS-1:0] out_mask;
@@ -303,19 +319,22 @@ module zam_barrier
   assign release_index = {group_index, member_index[group_index]};
   assign release_generation = |(group_grant & group_generation);
 
+  // A clear of the held barrier drops the register in the cycle of the clear
+  // and withdraws its offer at once, so no release of a cleared barrier
+  // reaches the arbiter.
+  assign out_cleared = ctrl_i.barrier_clear && (ctrl_i.barrier_clear_id == out_barrier_q);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       out_valid_q      <= 1'b0;
-      out_live_q       <= 1'b0;
       out_barrier_q    <= '0;
       out_generation_q <= 1'b0;
     end else if (out_load) begin
       out_valid_q      <= |release_request;
-      out_live_q       <= 1'b1;
       out_barrier_q    <= release_index;
       out_generation_q <= release_generation;
-    end else if (ctrl_i.barrier_clear && ctrl_i.barrier_clear_id == out_barrier_q) begin
-      out_live_q <= 1'b0;
+    end else if (out_cleared) begin
+      out_valid_q <= 1'b0;
     end
   end
 
@@ -326,15 +345,13 @@ module zam_barrier
     release_evt.evt.generation = out_generation_q;
   end
 
-  // Hold the offer while the in-flight queue is full, so that no taken
-  // release goes untracked.
-  assign release_evt.valid = rst_ni & out_valid_q & ~flight_full;
+  assign release_evt.valid = rst_ni & out_valid_q & ~out_cleared;
 
   // IN-FLIGHT QUEUE
-  // Entry 0 is the oldest. A release cleared before its hand-over still
-  // takes an entry to keep the sent pulses aligned, but it is not live.
+  // Entry 0 is the oldest. A clear after the hand-over cannot stop the
+  // release, so its entry stays to keep the sent pulses aligned, but it is
+  // no longer live.
   logic                        flight_pop;
-  logic                        flight_push_live;
   logic     [FLIGHT_DEPTH-1:0] flight_kept;  // valid after the pop
   logic     [FLIGHT_DEPTH-1:0] flight_push_slot;
   logic     [FLIGHT_DEPTH-1:0] flight_valid_d;
@@ -342,14 +359,11 @@ module zam_barrier
   barrier_t [FLIGHT_DEPTH-1:0] flight_barrier_d;
   logic     [FLIGHT_DEPTH-1:0] flight_generation_d;
 
-  assign flight_full = flight_valid_q[FLIGHT_DEPTH-1];
   assign flight_pop = release_sent_i & flight_valid_q[0];
 
   // The first free slot after the pop takes the hand-over.
   assign flight_kept = flight_pop ? {1'b0, flight_valid_q[FLIGHT_DEPTH-1:1]} : flight_valid_q;
   assign flight_push_slot = ~flight_kept & {flight_kept[FLIGHT_DEPTH-2:0], 1'b1};
-  assign flight_push_live = out_live_q
-      & ~(ctrl_i.barrier_clear && ctrl_i.barrier_clear_id == out_barrier_q);
 
   for (genvar slot = 0; slot < FLIGHT_DEPTH; slot++) begin : g_flight_hit
     assign flight_hit[slot] = flight_valid_q[slot] & flight_live_q[slot]
@@ -386,7 +400,7 @@ module zam_barrier
       for (int i = 0; i < FLIGHT_DEPTH; i++) begin
         if (flight_push_slot[i]) begin
           flight_valid_d[i]      = 1'b1;
-          flight_live_d[i]       = flight_push_live;
+          flight_live_d[i]       = 1'b1;
           flight_barrier_d[i]    = out_barrier_q;
           flight_generation_d[i] = out_generation_q;
         end
@@ -421,7 +435,7 @@ module zam_barrier
     has_target_d = has_target_q;
     pending_d    = pending_q;
 
-    if (release_taken && out_live_q) begin
+    if (release_taken) begin
       pending_d[out_generation_q][out_barrier_q] = 1'b0;
     end
 
@@ -484,7 +498,7 @@ module zam_barrier
   // UNUSED CONTROL
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the barrier clear fields of the control word belong to this unit,
-  // and the queue push is always ready by the credit.
+  // and the queue push is always ready by the ingress credit.
   logic control_unused;
   assign control_unused = ctrl_i.merge_enable ^ ctrl_i.inject_valid ^ ctrl_i.inject_double
       ^ (^ctrl_i.inject_bit) ^ rsp_push_ready;

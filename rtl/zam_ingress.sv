@@ -2,8 +2,10 @@
 module zam_ingress
   import zam_pkg::*;
 #(
-    parameter  int unsigned SKID_DEPTH = 4,
-    localparam int unsigned PENDING_W  = $clog2(SKID_DEPTH + 1)
+    parameter  int unsigned SKID_DEPTH  = 4,
+    parameter  int unsigned BAR_DEPTH   = ZAM_BAR_RSP_DEPTH,
+    localparam int unsigned PENDING_W   = $clog2(SKID_DEPTH + 1),
+    localparam int unsigned BAR_COUNT_W = $clog2(BAR_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -89,6 +91,8 @@ module zam_ingress
   zam_entry_t                          illegal_entry;
   logic           [     PENDING_W-1:0] pending_q;
   logic           [     PENDING_W-1:0] pending_next;
+  logic           [   BAR_COUNT_W-1:0] bar_outstanding_q;
+  logic           [   BAR_COUNT_W-1:0] bar_outstanding_next;
 
   logic           [   ZAM_ENTRIES-1:0] free_q;
   logic           [   ZAM_ENTRIES-1:0] candidates;
@@ -367,6 +371,24 @@ module zam_ingress
     end
   end
 
+  // BARRIER CREDIT
+  // The barrier engine never holds an arrival, so its response queue is
+  // guarded here. Outstanding counts the decoded arrivals whose response row
+  // has not left, and the engine returns each row with a credit pulse a
+  // cycle after it leaves. The request accepted in this cycle and the one
+  // accepted in the next can both be arrivals, as for the skid credit.
+  always_comb begin
+    bar_outstanding_next = bar_outstanding_q + BAR_COUNT_W'(bar_push) - BAR_COUNT_W'(bar.credit);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bar_outstanding_q <= '0;
+    end else begin
+      bar_outstanding_q <= bar_outstanding_next;
+    end
+  end
+
   // ENTRY ALLOCATION
   // The next entry is chosen a cycle ahead from the free entries other than
   // the current choice, so the find-first never sits behind the accept.
@@ -408,8 +430,9 @@ module zam_ingress
         next_entry_q <= candidate;
         next_valid_q <= candidate_found;
       end
-      used_q  <= used_q + (ZAM_ENTRY_W + 1)'(accept) - (ZAM_ENTRY_W + 1)'(free.valid);
-      ready_q <= next_valid_next && (int'(pending_q) + int'(accept) < SKID_DEPTH);
+      used_q <= used_q + (ZAM_ENTRY_W + 1)'(accept) - (ZAM_ENTRY_W + 1)'(free.valid);
+      ready_q <= next_valid_next && (int'(pending_q) + int'(accept) < SKID_DEPTH)
+          && (int'(bar_outstanding_next) + int'(accept) < BAR_DEPTH);
     end
   end
 

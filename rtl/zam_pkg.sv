@@ -61,6 +61,7 @@ package zam_pkg;
   localparam int unsigned ZAM_BARRIER_W = 8;
   localparam int unsigned ZAM_BAR_COUNT_W = 13;  // 0 to 4096
   localparam int unsigned ZAM_BAR_FIELD_W = 12;  // participants minus one
+  localparam int unsigned ZAM_BAR_RSP_DEPTH = 8;  // barrier response rows
   localparam int unsigned ZAM_WATCHES = 128;
   localparam int unsigned ZAM_WATCH_W = 7;
 

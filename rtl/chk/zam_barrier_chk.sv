@@ -1,9 +1,9 @@
-// Credit, release-pending and response rules of the barrier engine.
+// Arrival, release-pending and response rules of the barrier engine.
 module zam_barrier_chk
   import zam_pkg::*;
 #(
-    parameter  int unsigned RSP_DEPTH = 4,
-    localparam int unsigned CREDIT_W  = $clog2(RSP_DEPTH + 1)
+    parameter  int unsigned RSP_DEPTH = ZAM_BAR_RSP_DEPTH,
+    localparam int unsigned COUNT_W   = $clog2(RSP_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -12,6 +12,7 @@ module zam_barrier_chk
     input logic                                arrive_valid,
     input logic                                arrive_ready,
     input zam_bar_req_t                        arrive_req,
+    input logic                                arrive_credit,
     input logic                                response_valid,
     input logic                                response_ready,
     input zam_direct_rsp_t                     response_rsp,
@@ -24,10 +25,9 @@ module zam_barrier_chk
     input logic                                err_valid_o,
     input zam_err_t                            err_o,
 
-    // CREDIT AND QUEUE
-    input logic [CREDIT_W-1:0] credit_q,
-    input logic [CREDIT_W-1:0] rsp_count,
-    input logic                rsp_push_ready,
+    // RESPONSE QUEUE
+    input logic [COUNT_W-1:0] rsp_count,
+    input logic               rsp_push_ready,
 
     // UPDATE STAGE
     input logic                               update_valid_q,
@@ -42,7 +42,6 @@ module zam_barrier_chk
     input logic [ ZAM_BARRIERS-1:0]                   generation_q,
     input logic [              1:0][ZAM_BARRIERS-1:0] pending_q,
     input logic                                       out_valid_q,
-    input logic                                       out_live_q,
     input logic [ZAM_BARRIER_W-1:0]                   out_barrier_q,
     input logic                                       out_generation_q,
     input logic                                       out_load,
@@ -50,11 +49,12 @@ module zam_barrier_chk
     input logic [ZAM_BARRIER_W-1:0]                   release_index,
 
     // RELEASES IN FLIGHT
-    input logic [3:0]                    flight_valid_q,
-    input logic [3:0]                    flight_live_q,
-    input logic [3:0][ZAM_BARRIER_W-1:0] flight_barrier_q,
-    input logic [3:0]                    flight_generation_q,
-    input logic [3:0]                    flight_hit
+    input logic [1:0]                    flight_valid_q,
+    input logic [1:0]                    flight_live_q,
+    input logic [1:0][ZAM_BARRIER_W-1:0] flight_barrier_q,
+    input logic [1:0]                    flight_generation_q,
+    input logic [1:0]                    flight_hit,
+    input logic [1:0]                    flight_kept
 );
 
   // CHANNEL RULES
@@ -78,30 +78,52 @@ module zam_barrier_chk
       .data_i (response_rsp)
   );
 
-  zam_handshake_chk #(
-      .WIDTH($bits(zam_event_t))
-  ) u_release_chk (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(release_valid),
-      .ready_i(release_ready),
-      .data_i (release_evt)
-  );
-
   a_reset_quiet :
   assert property (@(posedge clk_i) !rst_ni |-> !arrive_ready && !response_valid && !release_valid);
 
-  // CREDIT
-  // Ready drops only when every queue row is claimed.
-  a_credit_balance :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(credit_q) + 32'(update_valid_q) + 32'(rsp_count) == RSP_DEPTH);
+  // RELEASE OFFER
+  // An offer is held until taken unless a clear of its barrier withdraws it
+  // in the cycle of the clear.
+  a_release_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(release_valid));
 
-  a_ready_only_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !arrive_ready |-> credit_q == '0);
+  a_release_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> !$isunknown(
+      {release_ready, release_evt}
+  ));
+
+  a_release_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid && !release_ready |=> (release_valid && $stable(
+      release_evt
+  )) || (clear && clear_id == $past(
+      release_evt.barrier
+  )));
+
+  a_no_offer_on_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid |-> !(clear && clear_id == release_evt.barrier));
+
+  // ARRIVALS AND CREDIT
+  // Every arrival is taken at once and judged in the next cycle. The ingress
+  // credit must leave a response row for each, and one credit pulse follows
+  // every row that leaves.
+  a_always_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_ready);
+
+  a_judged_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arrive_valid && arrive_ready |=> update_valid_q && update_req_q == $past(
+      arrive_req
+  ));
 
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) update_valid_q |-> rsp_push_ready);
+
+  a_credit_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrive_credit == $past(
+      response_valid && response_ready
+  ));
 
   // STORED STATE
   // A barrier with a target holds between one and target minus one arrivals.
@@ -130,13 +152,13 @@ module zam_barrier_chk
       (((pending_q[1] & generation_q) | (pending_q[0] & ~generation_q))
           & ~(pending_q[0] & pending_q[1])) == '0);
 
-  a_live_pending :
+  a_held_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q && out_live_q |-> pending_q[out_generation_q][out_barrier_q]);
+      out_valid_q |-> pending_q[out_generation_q][out_barrier_q]);
 
   a_older_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q && out_live_q && pending_q[0][out_barrier_q] && pending_q[1][out_barrier_q]
+      out_valid_q && pending_q[0][out_barrier_q] && pending_q[1][out_barrier_q]
           |-> out_generation_q == generation_q[out_barrier_q]);
 
   a_no_second_load :
@@ -173,25 +195,27 @@ module zam_barrier_chk
       update_valid_q && status == ZAM_ST_BAR_BUSY |-> release_outstanding);
 
   a_flight_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((flight_valid_q + 4'd1) & flight_valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_valid_q != 2'b10);
 
   a_sent_was_handed_over :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_sent_i |-> flight_valid_q[0]);
 
-  a_offer_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) release_valid |-> !flight_valid_q[3]);
+  // The arbiter holds one release and the pulse of the one before it can
+  // still be on the way, so a hand-over always finds a slot after the pop.
+  a_flight_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid && release_ready |-> !flight_kept[1]);
 
   // A handed-over release is no longer owed, and no second completion of its
   // generation can be counted while it is in flight.
-  for (genvar slot = 0; slot < 4; slot++) begin : g_flight
+  for (genvar slot = 0; slot < 2; slot++) begin : g_flight
     a_flight_not_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         flight_valid_q[slot] && flight_live_q[slot]
             |-> !pending_q[flight_generation_q[slot]][flight_barrier_q[slot]]);
   end
 
-  // A live release with the channel ready leaves in the next cycle.
+  // An owed release fills an empty output register in the next cycle.
   a_release_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (|(pending_q[0] | pending_q[1])) && !out_valid_q && !clear |=> out_valid_q);
@@ -216,6 +240,7 @@ bind zam_barrier zam_barrier_chk #(
     .arrive_valid       (arrive.valid),
     .arrive_ready       (arrive.ready),
     .arrive_req         (arrive.req),
+    .arrive_credit      (arrive.credit),
     .response_valid     (response.valid),
     .response_ready     (response.ready),
     .response_rsp       (response.rsp),
@@ -227,7 +252,6 @@ bind zam_barrier zam_barrier_chk #(
     .clear_id           (ctrl_i.barrier_clear_id),
     .err_valid_o        (err_valid_o),
     .err_o              (err_o),
-    .credit_q           (credit_q),
     .rsp_count          (u_rsp_queue.count_o),
     .rsp_push_ready     (rsp_push_ready),
     .update_valid_q     (update_valid_q),
@@ -240,7 +264,6 @@ bind zam_barrier zam_barrier_chk #(
     .generation_q       (generation_q),
     .pending_q          (pending_q),
     .out_valid_q        (out_valid_q),
-    .out_live_q         (out_live_q),
     .out_barrier_q      (out_barrier_q),
     .out_generation_q   (out_generation_q),
     .out_load           (out_load),
@@ -250,5 +273,6 @@ bind zam_barrier zam_barrier_chk #(
     .flight_live_q      (flight_live_q),
     .flight_barrier_q   (flight_barrier_q),
     .flight_generation_q(flight_generation_q),
-    .flight_hit         (flight_hit)
+    .flight_hit         (flight_hit),
+    .flight_kept        (flight_kept)
 );

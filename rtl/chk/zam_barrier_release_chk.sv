@@ -17,43 +17,37 @@ module zam_barrier_release_chk
 );
 
   // OWED RELEASES
-  // A clear drops what is owed except a release already offered, which still
-  // leaves. The barrier can complete the same generation again before that
-  // stale release is taken, so two releases of one generation can be owed.
-  logic [             1:0][ZAM_BARRIERS-1:0][1:0] owed_q;
-  logic [             1:0][ZAM_BARRIERS-1:0][1:0] owed_d;
-  logic [ZAM_BARRIERS-1:0]                        older_q;
-  logic [ZAM_BARRIERS-1:0]                        older_d;
-  logic                                           release_taken;
-  logic                                           offered_cleared;
+  // A clear drops every release of its barrier that has not been handed to
+  // the event arbiter, so one release at most is owed per generation.
+  logic [             1:0][ZAM_BARRIERS-1:0] owed_q;
+  logic [             1:0][ZAM_BARRIERS-1:0] owed_d;
+  logic [ZAM_BARRIERS-1:0]                   older_q;
+  logic [ZAM_BARRIERS-1:0]                   older_d;
+  logic                                      release_taken;
 
-  assign release_taken   = release_valid && release_ready;
-  assign offered_cleared = release_valid && !release_ready && (release_barrier == clear_id);
+  assign release_taken = release_valid && release_ready;
 
   always_comb begin
     owed_d  = owed_q;
     older_d = older_q;
 
     if (release_taken) begin
-      owed_d[release_generation][release_barrier] =
-          owed_q[release_generation][release_barrier] - 2'd1;
-      if (owed_q[!release_generation][release_barrier] != '0) begin
+      owed_d[release_generation][release_barrier] = 1'b0;
+      if (owed_q[!release_generation][release_barrier]) begin
         older_d[release_barrier] = !release_generation;
       end
     end
 
     if (complete) begin
-      owed_d[complete_generation][complete_barrier] =
-          owed_d[complete_generation][complete_barrier] + 2'd1;
-      if (owed_d[!complete_generation][complete_barrier] == '0) begin
+      owed_d[complete_generation][complete_barrier] = 1'b1;
+      if (!owed_d[!complete_generation][complete_barrier]) begin
         older_d[complete_barrier] = complete_generation;
       end
     end
 
     if (clear) begin
-      owed_d[0][clear_id] = {1'b0, offered_cleared && !release_generation};
-      owed_d[1][clear_id] = {1'b0, offered_cleared && release_generation};
-      older_d[clear_id]   = release_generation;
+      owed_d[0][clear_id] = 1'b0;
+      owed_d[1][clear_id] = 1'b0;
     end
   end
 
@@ -68,14 +62,21 @@ module zam_barrier_release_chk
   end
 
   // RULES
+  // A release handed over in the cycle of its barrier's clear, or after it
+  // without a new completion, finds nothing owed.
   a_release_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_taken |-> owed_q[release_generation][release_barrier] != '0);
+      release_taken |-> owed_q[release_generation][release_barrier]
+          && !(clear && clear_id == release_barrier));
 
   a_release_older_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_taken && owed_q[0][release_barrier] != '0 && owed_q[1][release_barrier] != '0
+      release_taken && owed_q[0][release_barrier] && owed_q[1][release_barrier]
           |-> release_generation == older_q[release_barrier]);
+
+  a_single_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete |-> !owed_q[complete_generation][complete_barrier]);
 
 endmodule
 

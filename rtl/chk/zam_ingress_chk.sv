@@ -2,21 +2,25 @@
 module zam_ingress_chk
   import zam_pkg::*;
 #(
-    parameter  int unsigned SKID_DEPTH = 4,
-    localparam int unsigned PENDING_W  = $clog2(SKID_DEPTH + 1)
+    parameter  int unsigned SKID_DEPTH  = 4,
+    parameter  int unsigned BAR_DEPTH   = ZAM_BAR_RSP_DEPTH,
+    localparam int unsigned PENDING_W   = $clog2(SKID_DEPTH + 1),
+    localparam int unsigned BAR_COUNT_W = $clog2(BAR_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                         req_ready_o,
-    input logic                         ready_q,
-    input logic                         accept,
-    input logic       [ZAM_ENTRIES-1:0] free_q,
-    input zam_entry_t                   next_entry_q,
-    input logic                         next_valid_q,
-    input logic       [  ZAM_ENTRY_W:0] used_q,
-    input logic       [  PENDING_W-1:0] pending_q,
-    input logic                         capture_valid_q,
+    input logic                           req_ready_o,
+    input logic                           ready_q,
+    input logic                           accept,
+    input logic         [ZAM_ENTRIES-1:0] free_q,
+    input zam_entry_t                     next_entry_q,
+    input logic                           next_valid_q,
+    input logic         [  ZAM_ENTRY_W:0] used_q,
+    input logic         [  PENDING_W-1:0] pending_q,
+    input logic                           capture_valid_q,
+    input logic         [BAR_COUNT_W-1:0] bar_outstanding_q,
+    input zam_bar_req_t                   bar_push_req,
 
     input logic chain_push,
     input logic chain_push_ready,
@@ -34,6 +38,7 @@ module zam_ingress_chk
     input logic            bar_valid,
     input logic            bar_ready,
     input zam_bar_req_t    bar_req,
+    input logic            bar_credit,
     input logic            illegal_valid,
     input logic            illegal_ready,
     input zam_direct_rsp_t illegal_rsp,
@@ -58,9 +63,14 @@ module zam_ingress_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ready_q |-> next_valid_q && (int'(pending_q) < SKID_DEPTH));
 
+  a_ready_bar_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_q |-> int'(bar_outstanding_q) < BAR_DEPTH);
+
   a_ready_returns :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_valid_q && pending_q == '0 && !accept |=> ready_q);
+      next_valid_q && pending_q == '0 && !accept
+          && int'(bar_outstanding_q) + int'(bar_push) < BAR_DEPTH |=> ready_q);
 
   // ALLOCATION
   a_alloc_free_entry :
@@ -99,6 +109,23 @@ module zam_ingress_chk
 
   a_illegal_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) illegal_push |-> illegal_push_ready);
+
+  // BARRIER ARRIVALS
+  // A decoded arrival leaves for the barrier engine in the next cycle, which
+  // judges it in the cycle after, so every arrival is judged three cycles
+  // after the port took it. Outstanding arrivals never exceed the engine's
+  // response rows, and a credit pulse always has an arrival to return.
+  a_bar_next_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bar_push |=> bar_valid && bar_ready && bar_req == $past(
+      bar_push_req
+  ));
+
+  a_bar_outstanding_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(bar_outstanding_q) <= BAR_DEPTH);
+
+  a_bar_credit_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_credit |-> bar_outstanding_q != '0);
 
   // CHAIN HEAD
   a_chain_head_first :
@@ -182,7 +209,8 @@ module zam_ingress_chk
 endmodule
 
 bind zam_ingress zam_ingress_chk #(
-    .SKID_DEPTH(SKID_DEPTH)
+    .SKID_DEPTH(SKID_DEPTH),
+    .BAR_DEPTH (BAR_DEPTH)
 ) u_zam_ingress_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -195,6 +223,8 @@ bind zam_ingress zam_ingress_chk #(
     .used_q              (used_q),
     .pending_q           (pending_q),
     .capture_valid_q     (capture_valid_q),
+    .bar_outstanding_q   (bar_outstanding_q),
+    .bar_push_req        (bar_req),
     .chain_push          (chain_push),
     .chain_push_ready    (chain_push_ready),
     .bar_push            (bar_push),
@@ -210,6 +240,7 @@ bind zam_ingress zam_ingress_chk #(
     .bar_valid           (bar.valid),
     .bar_ready           (bar.ready),
     .bar_req             (bar.req),
+    .bar_credit          (bar.credit),
     .illegal_valid       (illegal.valid),
     .illegal_ready       (illegal.ready),
     .illegal_rsp         (illegal.rsp),

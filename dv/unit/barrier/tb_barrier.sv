@@ -6,6 +6,7 @@ module tb_barrier;
   localparam int unsigned ENTRIES = ZAM_ENTRIES;
   localparam int unsigned UNIT_LATENCY = 5;  // share of the 8-cycle release budget
   localparam int unsigned SPEC_LATENCY = 8;
+  localparam int unsigned RSP_ROWS = 8;  // arrivals ingress lets through unanswered
 
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
@@ -42,8 +43,8 @@ module tb_barrier;
   );
 
   // EVENT PORT
-  // A release stays pending until the event port takes it, and the event
-  // arbiter can hold two, so the port is modelled by that arbiter.
+  // A clear drops every release not yet offered at the event port, so the
+  // releases are observed behind the event arbiter.
   assign wake_evt.valid = 1'b0;
   assign wake_evt.evt   = '0;
 
@@ -77,7 +78,7 @@ module tb_barrier;
   // Arrivals and clears wait in a queue per barrier and are executed in
   // acceptance order once the response of the arrival has been seen, because
   // whether an earlier release still counted as pending can depend on when
-  // the unit handled the arrival.
+  // the event port took it.
   typedef struct {
     bit     is_clear;
     longint accept_cycle;
@@ -95,13 +96,13 @@ module tb_barrier;
 
   typedef struct {
     bit     generation;
-    longint offer_cycle;
+    longint offer_cycle;  // first cycle offered at the event port
     longint taken_cycle;  // at the event port, -1 before
   } observed_t;
 
   typedef struct {
     int barrier;
-    int index;
+    bit generation;
   } handed_t;
 
   item_t todo[BARRIERS][$];
@@ -118,7 +119,6 @@ module tb_barrier;
 
   bit got[ENTRIES];
   zam_direct_rsp_t got_rsp[ENTRIES];
-  longint got_cycle[ENTRIES];
   bit entry_busy[ENTRIES];
   int entry_barrier[ENTRIES];
 
@@ -131,6 +131,9 @@ module tb_barrier;
   int total_clears = 0;
   int taken_count = 0;
   handed_t handed[$];  // releases in the arbiter, oldest first
+  int port_barrier = -1;  // barrier of the release offered at the port
+  int rows_owed = 0;  // arrivals accepted and not yet answered
+  bit credit_expected = 1'b0;
   int port_offers = 0;
   int port_taken = 0;
   bit port_was_valid = 1'b0;
@@ -163,6 +166,9 @@ module tb_barrier;
     pulse_count = 0;
     taken_count = 0;
     handed.delete();
+    port_barrier = -1;
+    rows_owed = 0;
+    credit_expected = 1'b0;
     port_offers = 0;
     port_taken = 0;
     port_was_valid = 1'b0;
@@ -170,12 +176,23 @@ module tb_barrier;
   endfunction
 
   // Pair completions with observed releases of the same barrier in order.
+  // A release offered after a clear that the model has not reached yet waits
+  // until that clear has dropped the completions before it.
   function automatic void match_releases(int b);
+    longint fence;
+    fence = -1;
+    foreach (todo[b][i]) begin
+      if (todo[b][i].is_clear) begin
+        fence = todo[b][i].accept_cycle;
+        break;
+      end
+    end
     while (match_exp[b] < expected[b].size() && match_obs[b] < observed[b].size()) begin
       if (expected[b][match_exp[b]].dropped) begin
         match_exp[b]++;
         continue;
       end
+      if (fence >= 0 && observed[b][match_obs[b]].offer_cycle > fence) break;
       begin
         expected_t ex;
         observed_t ob;
@@ -241,28 +258,27 @@ module tb_barrier;
   function automatic void model_arrival(int b, item_t it);
     zam_direct_rsp_t rsp;
     longint taken;
-    longint response_cycle;
     bit pending;
     zam_status_e want;
     logic [ZAM_RET_W-1:0] want_data;
 
     rsp = got_rsp[it.entry];
-    response_cycle = got_cycle[it.entry];
     want_data = '0;
 
     if (it.generation != model_gen[b]) begin
       want = ZAM_ST_BAR_ERR;
     end else begin
+      // The release still counts if the port takes it after the arrival and
+      // no longer counts if the port took it two cycles or more before. In
+      // between either outcome is allowed and the model follows the unit.
       taken = release_taken_cycle(b, last_release[b][it.generation]);
       if (taken == -2) begin
         pending = 1'b0;
-      end else if (taken == -1 || taken >= response_cycle) begin
+      end else if (taken == -1 || taken > it.accept_cycle) begin
         pending = 1'b1;
-      end else if (taken < it.accept_cycle) begin
+      end else if (taken <= it.accept_cycle - 2) begin
         pending = 1'b0;
       end else begin
-        // The release left between acceptance and response, so either
-        // outcome is allowed and the model follows the unit.
         pending = rsp.status == ZAM_ST_BAR_BUSY;
         ambiguous++;
       end
@@ -374,8 +390,6 @@ module tb_barrier;
   int    idle_pct = 0;
   bit    clear_now = 1'b0;
   int    clear_id = 0;
-  bit    rel_was_valid = 1'b0;
-  bit    rel_was_taken = 1'b0;
   bit    expect_first_accept = 1'b0;
 
   function automatic int alloc_entry();
@@ -419,7 +433,9 @@ module tb_barrier;
     end
 
     // Arrival driver
-    if (!drive_valid && send_q.size() != 0 && $urandom_range(99) >= idle_pct) begin
+    if (!drive_valid && send_q.size() != 0 && rows_owed < int'(RSP_ROWS) && $urandom_range(
+            99
+        ) >= idle_pct) begin
       int e;
       e = alloc_entry();
       if (e >= 0) begin
@@ -466,54 +482,60 @@ module tb_barrier;
       todo[int'(ctrl.barrier_clear_id)].push_back('{1'b1, cycle, 0, 0, 1'b0});
     end
 
-    // Arrival
+    // Arrival, taken in the cycle it is offered
+    if (arrive.valid) begin
+      check(arrive.ready, "arrival taken in the cycle it is offered");
+    end
     if (arrive.valid && arrive.ready) begin
       int b;
       b = int'(arrive.req.barrier);
       todo[b].push_back('{1'b0, cycle, int'(arrive.req.entry), int'(arrive.req.count_minus_one) + 1,
                         arrive.req.generation});
       drive_valid = 1'b0;
+      rows_owed++;
     end
 
-    // Response
+    // Response, and its credit pulse in the next cycle
+    check(arrive.credit === credit_expected, "credit pulse follows each response");
+    credit_expected = response.valid && response.ready;
     if (response.valid && response.ready) begin
       int e;
       e = int'(response.rsp.entry);
       check(entry_busy[e] && !got[e], $sformatf("response for entry %0d not outstanding", e));
       got[e] = 1'b1;
       got_rsp[e] = response.rsp;
-      got_cycle[e] = cycle;
+      rows_owed--;
     end
 
-    // Release
+    // Hand-over to the event arbiter
     if (release_evt.valid) begin
-      int b;
-      b = int'(release_evt.evt.barrier);
       check(release_evt.evt.kind == ZAM_EVT_RELEASE, "release event kind");
-      if (!rel_was_valid || rel_was_taken) begin
-        observed[b].push_back('{release_evt.evt.generation, cycle, -1});
-      end
       if (release_evt.ready) begin
-        handed.push_back('{b, observed[b].size() - 1});
+        handed.push_back('{int'(release_evt.evt.barrier), release_evt.evt.generation});
         taken_count++;
       end
     end
-    rel_was_valid = release_evt.valid;
-    rel_was_taken = release_evt.valid && release_evt.ready;
 
     // Event port, which passes releases in hand-over order
     if (evt_valid) begin
-      if (!port_was_valid || port_was_taken) port_offers++;
-      if (evt_ready) begin
+      int b;
+      b = int'(evt.barrier);
+      if (!port_was_valid || port_was_taken) begin
+        port_offers++;
         check(handed.size() != 0, "release at the event port was handed over");
         if (handed.size() != 0) begin
-          handed_t h;
-          h = handed.pop_front();
           check(
-              evt.kind == ZAM_EVT_RELEASE && int'(evt.barrier) == h.barrier
-                && evt.generation == observed[h.barrier][h.index].generation,
+              evt.kind == ZAM_EVT_RELEASE && b == handed[0].barrier
+                  && evt.generation == handed[0].generation,
               "event port keeps the release order");
-          observed[h.barrier][h.index].taken_cycle = cycle;
+        end
+        observed[b].push_back('{evt.generation, cycle, -1});
+        port_barrier = b;
+      end
+      if (evt_ready) begin
+        if (handed.size() != 0) void'(handed.pop_front());
+        if (port_barrier >= 0 && observed[port_barrier].size() != 0) begin
+          observed[port_barrier][observed[port_barrier].size()-1].taken_cycle = cycle;
         end
         port_taken++;
       end
@@ -539,7 +561,6 @@ module tb_barrier;
     drive_valid   = 1'b0;
     send_q.delete();
     model_reset();
-    rel_was_valid = 1'b0;
     repeat (cycles) run_cycle();
     reset_request = 1'b0;
   endtask
@@ -639,8 +660,8 @@ module tb_barrier;
   endtask
 
   // Generation 1 and then generation 0 complete behind a stalled event port,
-  // so both releases can sit in the event arbiter. A further arrival for
-  // generation 1 must still be BUSY.
+  // so one release sits in the event arbiter and the other in the unit. A
+  // further arrival for generation 1 must still be BUSY.
   task automatic test_busy_behind_arbiter(int b, int n);
     clear_status();
     send_generation(b, n, 1'b0);
@@ -761,6 +782,78 @@ module tb_barrier;
              latency_checked);
   endtask
 
+  // Releases queued behind one offered at a stalled event port are dropped
+  // by a clear of the last barrier, and the others still leave in order.
+  task automatic test_clear_behind_port(int barriers);
+    int last;
+    reset_unit(3);
+    rel_ready_pct = 100;
+    rsp_ready_pct = 100;
+    last = 5 + barriers - 1;
+    evt_ready = 1'b0;
+    rel_ready_pct = 0;
+    port_offers = 0;
+    for (int b = 5; b <= last; b++) send(b, 1, 1'b0);
+    repeat (12) run_cycle();
+    check(port_offers == 1 && evt_valid && evt.barrier == 8'd5,
+          "first release offered at the stalled port");
+    clear_id  = last;
+    clear_now = 1'b1;
+    run_cycle();
+    repeat (4) run_cycle();
+    rel_ready_pct = 100;
+    repeat (20) run_cycle();
+    for (int b = 5; b <= last; b++) begin
+      check(observed[b].size() == ((b == last) ? 0 : 1), $sformatf(
+            "%0d releases of barrier %0d after a clear of barrier %0d", observed[b].size(), b, last
+            ));
+    end
+    drain(200);
+  endtask
+
+  // With the response channel held, arrivals are taken at once and a
+  // completing one is released within the unit latency.
+  task automatic test_response_held();
+    int measured;
+    reset_unit(3);
+    rel_ready_pct = 100;
+    rsp_ready_pct = 0;
+    latency_check = 1'b1;
+    measured = latency_checked;
+    for (int b = 100; b < 100 + int'(RSP_ROWS) - 1; b++) send(b, 50, 1'b0);
+    send(9, 1, 1'b0);
+    repeat (30) run_cycle();
+    check(send_q.size() == 0 && !drive_valid, "arrivals taken with the response channel held");
+    check(observed[9].size() == 1, "release offered with the response channel held");
+    rsp_ready_pct = 100;
+    drain(400);
+    latency_check = 1'b0;
+    check(latency_checked == measured + 1, "release latency measured with responses held");
+  endtask
+
+  // Both releases of a one-participant barrier wait at a stalled event port
+  // while responses are held. A third completion is judged at once against
+  // the waiting releases, so it is BUSY and raises no third release.
+  task automatic test_busy_response_held();
+    reset_unit(3);
+    clear_status();
+    rel_ready_pct = 0;
+    rsp_ready_pct = 0;
+    send(11, 1, 1'b0);
+    send(11, 1, 1'b1);
+    for (int b = 110; b < 110 + int'(RSP_ROWS) - 3; b++) send(b, 50, 1'b0);
+    send(11, 1, 1'b0);
+    repeat (100) run_cycle();
+    check(send_q.size() == 0 && !drive_valid, "arrivals taken with both channels held");
+    rel_ready_pct = 100;
+    repeat (100) run_cycle();
+    check(observed[11].size() == 2, $sformatf(
+          "%0d releases of barrier 11 for two completions", observed[11].size()));
+    rsp_ready_pct = 100;
+    drain(400);
+    check(total_status(ZAM_ST_BAR_BUSY) == 1, "third arrival BUSY behind the waiting releases");
+  endtask
+
   task automatic test_large_count();
     clear_status();
     // Interleave the other barrier of the row to stress forwarding
@@ -870,6 +963,10 @@ module tb_barrier;
     test_generation_wrap();
     test_clear();
     test_latency();
+    test_clear_behind_port(2);
+    test_clear_behind_port(3);
+    test_response_held();
+    test_busy_response_held();
     test_large_count();
 
     rsp_ready_pct = 70;
