@@ -52,23 +52,26 @@ module zam_watch_fv
   );
 
   // EVENT PORT
-  // The arbiter's skid is kept as a count of wakes. It takes a wake only
-  // while its second row is free, and every wake accepted at the port is
-  // reported one cycle later.
-  logic [1:0] skid_count_q;
-  logic       port_take;
-  logic       accept_pulse_q;
+  // The arbiter's port register holds one wake. It takes a wake only when it
+  // is empty or taken in the same cycle, and a release can keep it from the
+  // wake (wake_ready low). Every wake accepted at the port is reported one
+  // cycle later.
+  logic port_valid_q;
+  logic port_take;
+  logic accept_pulse_q;
 
-  assign wake.ready = wake_ready && (skid_count_q < 2'd2);
-  assign port_take = port_ready && (skid_count_q != '0);
+  assign port_take = port_ready && port_valid_q;
+  assign wake.ready = wake_ready && (!port_valid_q || port_take);
   assign wake_accepted = accept_pulse_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      skid_count_q   <= '0;
+      port_valid_q   <= 1'b0;
       accept_pulse_q <= 1'b0;
     end else begin
-      skid_count_q   <= skid_count_q + 2'(wake.valid && wake.ready) - 2'(port_take);
+      if (!port_valid_q || port_take) begin
+        port_valid_q <= wake.valid && wake.ready;
+      end
       accept_pulse_q <= port_take;
     end
   end
@@ -125,7 +128,7 @@ module zam_watch_fv
 
   always_ff @(posedge clk_i) begin
     if (tracked_wake) begin
-      ahead_q <= skid_count_q;
+      ahead_q <= 2'(port_valid_q);
     end else if (sent_q && wake_accepted && (ahead_q != '0)) begin
       ahead_q <= ahead_q - 2'd1;
     end
@@ -253,8 +256,7 @@ module zam_watch_fv
           && u_dut.u_sent_queue.full_q == (sent_count == 2'(SENT_DEPTH))
           && u_dut.u_sent_queue.empty_q == (sent_count == '0)
           && 32'(sent_write_pointer) == (32'(sent_read_pointer) + 32'(sent_count)) % SENT_DEPTH);
-      h_sent_count :
-      assert (skid_count_q <= 2'd2 && 32'(sent_count) == 32'(skid_count_q) + 32'(accept_pulse_q));
+      h_sent_count : assert (32'(sent_count) == 32'(port_valid_q) + 32'(accept_pulse_q));
       h_sent_flags :
       assert (!sent_q || (live_q && u_dut.queued_q[tracked] && ahead_q < sent_count));
       h_sent_copy : assert (sent_copy == sent_place);
