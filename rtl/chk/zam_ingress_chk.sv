@@ -29,21 +29,22 @@ module zam_ingress_chk
     input logic illegal_push,
     input logic illegal_push_ready,
 
-    input logic            chain_valid,
-    input logic            chain_ready,
-    input zam_chain_req_t  chain_req,
-    input zam_line_addr_t  chain_line_addr_next,
-    input logic            chain_head_valid_q,
-    input logic            chain_queue_valid,
-    input logic            bar_valid,
-    input logic            bar_ready,
-    input zam_bar_req_t    bar_req,
-    input logic            bar_credit,
-    input logic            illegal_valid,
-    input logic            illegal_ready,
-    input zam_direct_rsp_t illegal_rsp,
-    input logic            free_valid,
-    input zam_entry_t      free_entry
+    input logic                            chain_valid,
+    input logic                            chain_ready,
+    input zam_chain_req_t                  chain_req,
+    input zam_line_addr_t                  chain_line_addr_next,
+    input logic                            chain_head_valid_q,
+    input logic                            chain_queue_valid,
+    input logic                            bar_valid,
+    input logic                            bar_ready,
+    input zam_bar_req_t                    bar_req,
+    input logic                            bar_credit,
+    input logic            [PENDING_W-1:0] bar_queue_count,
+    input logic                            illegal_valid,
+    input logic                            illegal_ready,
+    input zam_direct_rsp_t                 illegal_rsp,
+    input logic                            free_valid,
+    input zam_entry_t                      free_entry
 );
 
   logic [ZAM_ENTRY_W:0] allocated;
@@ -120,6 +121,9 @@ module zam_ingress_chk
       bar_push |=> bar_valid && bar_ready && bar_req == $past(
       bar_push_req
   ));
+
+  a_bar_queue_shallow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bar_queue_count <= PENDING_W'(1));
 
   a_bar_outstanding_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(bar_outstanding_q) <= BAR_DEPTH);
@@ -241,6 +245,7 @@ bind zam_ingress zam_ingress_chk #(
     .bar_ready           (bar.ready),
     .bar_req             (bar.req),
     .bar_credit          (bar.credit),
+    .bar_queue_count     (u_bar_queue.count_o),
     .illegal_valid       (illegal.valid),
     .illegal_ready       (illegal.ready),
     .illegal_rsp         (illegal.rsp),
