@@ -232,15 +232,55 @@ Store wakes take the port first. A leave wake held for 8 cycles (``ZAM_STARVE_LI
 
 The watch table marks every armed entry of the slot with the reason. It drains the marked entries whose WAIT response has been accepted through a three-row queue to the event channel, where releases take precedence. Entries marked RECALL or EVICT drain first, round-robin among themselves, and store wakes drain round-robin over the 128 entries when no leave wake waits. A watcher that lost its line therefore waits at most for the store wakes already in the queue and its read stage. The top-level test ``wake_behind_store_wakes`` stores to eight lines with 14 watchers each and recalls or evicts a ninth watched line while their wakes drain, with the event channel ready 50 to 100 % of the time. The leave wake left at most 7 cycles after the write-back, with at most 2 store wakes ahead, and the test fails when more than 22 store wakes leave between the line leaving and its first leave wake (one a cycle for the 18 cycles before the mark, the queue and the read stage). The specification sets no bound on wake latency.
 
-An entry stays in use until its wake is accepted at the event port, not when the wake leaves the table. The event arbiter holds up to two events in its output skid, and it raises a wake pulse (``perf_o.wakes``, which the counters also use) in the cycle after each wake handshake at the port. The watch table keeps the index of every wake it has handed to the arbiter in a three-row sent queue, and each pulse frees the oldest index in it. This relies on three properties of the arbiter:
+An entry stays in use until its wake is accepted at the event port, not when the wake leaves the table. The event arbiter holds one event in its port register (see Event arbiter), and it raises a wake pulse (``perf_o.wakes``, which the counters also use) in the cycle after each wake handshake at the port. The watch table keeps the index of every wake it has handed to the arbiter in a three-row sent queue, and each pulse frees the oldest index in it. This relies on three properties of the arbiter:
 
-- Wakes leave the skid in the order they entered it, so a pulse always belongs to the oldest wake.
+- Wakes leave in the order they were handed over, so a pulse always belongs to the oldest wake.
 - Releases between them raise no wake pulse.
-- At most two wakes sit in the skid and one pulse is in flight, so the sent queue does not fill.
+- At most one wake sits in the port register and one pulse is in flight, so the sent queue holds at most two indices and does not fill.
 
-An entry whose wake is out stays valid, pending, accepted and queued. It is therefore neither allocated to a new WAIT nor marked or drained again. The table can arm it again from the second cycle after the handshake, which is earlier than any WAIT accepted in or after the handshake cycle can reach the write stage. The pulse comes from a flop, so ``evt_ready_i`` only reaches the arbiter's skid and its pulse flop.
+An entry whose wake is out stays valid, pending, accepted and queued. It is therefore neither allocated to a new WAIT nor marked or drained again. The table can arm it again from the second cycle after the handshake, which is earlier than any WAIT accepted in or after the handshake cycle can reach the write stage. The pulse comes from a flop. ``evt_ready_i`` reaches the pop of the table's output queue through the arbiter's ready, which is one gate deep.
 
-The unit reset clears the table, the sent queue, the skid and the pulse flop together. After reset every entry is free and no pulse is pending, so a stale acceptance cannot free an entry armed after reset. The watch table checker asserts that an entry is freed only by the pulse of its own wake and that every queued entry sits in the read stage, the output queue or the sent queue. The formal proof of the watch table shows, with the skid modelled as a count, that a tracked entry is never armed again before its wake is accepted. The top-level test ``watch_entry_until_wake_accepted`` arms 128 WAITs, wakes them with the event channel stalled and checks that a WAIT is refused until one wake has been accepted.
+The unit reset clears the table, the sent queue, the port register and the pulse flop together. After reset every entry is free and no pulse is pending, so a stale acceptance cannot free an entry armed after reset. The watch table checker asserts that an entry is freed only by the pulse of its own wake and that every queued entry sits in the read stage, the output queue or the sent queue. The formal proof of the watch table shows, with the port register modelled as a valid bit, that a tracked entry is never armed again before its wake is accepted. The top-level test ``watch_entry_until_wake_accepted`` arms 128 WAITs, wakes them with the event channel stalled and checks that a WAIT is refused until one wake has been accepted.
+
+Barriers
+--------
+
+An arrival goes from the ingress decode to a barrier queue and from there to the barrier engine, which takes it in every cycle outside reset. The engine reads the barrier's count and target from a 128-row state RAM (two barriers a row) in that cycle and judges the arrival in the next, its update stage. The generation, has-target and two pending bits of each barrier sit in flops. The update written in the previous cycle is forwarded, because the RAM returns the old row on a read in the cycle of a write. An arrival accepted at the request port in cycle a is judged in cycle a + 3, whatever the response channel does:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - a
+     - accept at the request port
+   * - a + 1
+     - capture, decode, push into the barrier queue
+   * - a + 2
+     - pop by the barrier engine, state RAM read
+   * - a + 3
+     - update stage: generation, BUSY, target and count checks, response row, pending bit
+   * - a + 4
+     - release arbiter loads the engine's output register
+   * - a + 5
+     - offer to the event arbiter, load of its port register
+   * - a + 6
+     - release offered on ``evt_valid_o``
+
+The response rows wait in an eight-row queue in the engine (``ZAM_BAR_RSP_DEPTH``). A row holds the entry, the status, the completion flag and the 12-bit count. The engine never holds an arrival, so ingress keeps the queue from overflowing. It counts the arrivals it has decoded whose row has not yet left the queue, and the engine returns each row with a registered credit pulse on the barrier interface (``arrive.credit``), one cycle after the response unit pops it. The registered ready of ingress also requires that this count after the current cycle, plus the request accepted in the current cycle, stays below eight, because that request and the one accepted in the next cycle can both be arrivals. With ``rsp_ready_i`` held low and only barrier arrivals, the unit takes 12 of them before ``req_ready_o`` drops: eight rows in the engine and four in the response unit's output queue. Illegal requests alone stop at 8.
+
+The release arbiter picks a barrier with a pending bit, in two round-robin levels of 16, and loads it with its generation into the engine's output register. When both generations are pending, the older goes first. A handed-over release stays in a two-slot in-flight queue until the sent pulse of the event arbiter (``release_sent_o``, one cycle after the port handshake) pops it. One slot is for the release in the port register, the other for the one whose pulse is on the way. An arrival whose barrier and generation match a pending bit or a live slot gets BARRIER_BUSY. For a release handshake on the event port in cycle h, the sent pulse comes in h + 1 and pops the slot at the end of that cycle, so an arrival accepted in cycle a sees BUSY when a <= h - 2 and does not when a >= h - 1.
+
+A BARRIER_CLEAR write reaches the engine as a one-cycle control pulse in the cycle after the APB access phase, cycle k. In cycle k the engine judges the arrival in its update stage first and then clears the barrier's generation, target and pending bits. It also masks the barrier from the release arbiter, withdraws the offer of its output register if that register holds the barrier, and drops the register at the end of the cycle. A release of the barrier handed over at the end of cycle k - 1 or earlier is in the port register or has left, so it is offered on ``evt_valid_o`` by cycle k and still completes. Every other release of the barrier is dropped. An in-flight slot of the cleared barrier is marked not live, so it no longer makes arrivals BUSY, but its sent pulse still pops it in order. The release offer is the only channel in the unit whose valid can fall without a handshake, and it does so only in the cycle of a clear of its barrier.
+
+The barrier checker asserts that the engine is always ready, that every arrival reaches the update stage in the next cycle, that every row push finds room, that a credit pulse follows every pop, and that no offer is made for a barrier cleared in that cycle. The release checker asserts that every release handed to the event arbiter is owed by a completion that no clear has dropped. The ingress checker asserts that the barrier queue holds at most one arrival and that the outstanding count stays within the eight rows. The formal proof of the barrier engine shows the same release rules for one tracked barrier, including clears, and that every hand-over finds an in-flight slot.
+
+Event arbiter
+-------------
+
+Releases and wakes share the event port through one port register in the response unit (``zam_response_evt``). The register loads when it is empty or its event is taken in this cycle, and the ready given to the sources is that load condition. Releases take precedence over wakes, except that a wake already in the register leaves first. An event that is not offered on the port therefore waits in its source, a release in the barrier engine's pending bits or output register and a wake in the watch table's output queue, where a clear can still drop a release. The release and wake pulses come from flops one cycle after the port handshake.
+
+``evt_ready_i`` reaches the sources combinationally. Through the port gating and one AND-OR gate it drives the load of the barrier engine's output register, the advance of its round-robin pointers, the clear of the taken pending bit and the in-flight push, and the pop of the watch table's output queue. These paths cross from the response unit into the barrier engine and the watch table. Every other input of them is a flop in its own unit (the source valids, the port register valid and the clear pulse from the CSR block). The clear decode reaches the offer through one 8-bit compare with the output register and the arbiter through the existing 256-bit mask, and adds no priority chain.
 
 Combining
 =========
@@ -397,7 +437,7 @@ Budgets
      - lookup 2, forced write-through 10, first pass 1, drain 8, bubble and readout 2, ECC 1, lane 2, beats 2
      - about 28
    * - barrier release, 8 cycles
-     - ingress 1, RMW 3, pending 1, arbiter 1
+     - ingress 2, update 1, pending 1, output register 1, port register 1
      - 6
 
 The forced write-through of a staged slot takes 10 cycles in the worst case: 1 to register the force, 7 for the first bubble to reach the write stage, 1 to write the last fill word and 1 for the slot to become valid. The victim readout needs the read port only, which a bubble frees after 2 cycles, so it finishes inside the same 10 cycles. A recall of a line that is already valid skips these cycles.
