@@ -489,8 +489,8 @@ Unit testbenches
      - ``tb_zam_response``
      - completion, member walk and event arbitration against a behavioural model
    * - common library
-     - ``tb_arb``, ``tb_fifo``, ``tb_rf``, ``tb_secded``, ``tb_skid``
-     - fairness, queue contents, register file read-during-write, every single-bit and random double-bit error, skid throughput
+     - ``tb_arb``, ``tb_fifo``, ``tb_rf`` and ``tb_secded``
+     - fairness, queue contents, register file read-during-write and every single-bit and random double-bit error
 
 The reference model has its own self-test, and its FP results are checked against vectors generated with softfloatpy (Berkeley SoftFloat). The FP ALU unit test regenerates the vectors with softfloatpy and compares them with the committed files. The README (section Running the checks) says how it finds softfloatpy.
 

@@ -132,6 +132,7 @@ The table of record is ``dv/mutants/mutants.tsv``. Each row is a one-line fault:
 ``dv/mutants/draw.sh`` draws the lines with ``shuf`` from a fixed random source and picks each fault from the operators of ``dv/mutants/operators.py``. Units without rows share a draw of 30 rows by their logic lines, alternating control and datapath. A unit left with fewer than two rows then gets the rest, each of the kind it has fewer of, on a line that has no row yet. Later draws only add rows.
 
 - The integer ALU has M38 (control) and M39 (datapath), from a draw of two (``dv/mutants/draw.sh 2``).
+- The common library has M42 (control) and M43 (datapath), from a second draw of two, after its rows M01 and M02 left with the skid buffer.
 - The tracker unit covers the combiner files as well. Four of its rows (M12, M14, M15 and M16) are on the combiner.
 - M40 and M41 were placed by hand, not drawn, on the tracker's own copies of the line-valid state and the recall block. M40 keeps the valid copy set through a drain, and M41 holds the registered block at zero.
 
@@ -144,7 +145,7 @@ Results
 
 In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 34 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
 
-Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`` lists M05, M07, M09, M13, M23 and M37 with their reasons. The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters`` and M41 ``recall_mid_combine``.
+Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`` lists M01, M02, M05, M07, M09, M13, M23 and M37 with their reasons. The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters`` and M41 ``recall_mid_combine``.
 
 CI run time
 ===========

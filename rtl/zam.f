@@ -21,7 +21,6 @@ rtl/lib/zam_prio_arb.sv
 rtl/lib/zam_find_first.sv
 rtl/lib/zam_rr_arb.sv
 rtl/lib/zam_fifo.sv
-rtl/lib/zam_skid.sv
 rtl/lib/zam_rf_1r1w.sv
 rtl/lib/zam_reset_reg.sv
 rtl/zam_ingress.sv

@@ -20,8 +20,9 @@ module zam_watch_table
 
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
 
-  // The event skid holds two wakes and the acceptance pulse is registered,
-  // so at most three wakes are between the table and their acceptance.
+  // The event port register holds one wake and the acceptance pulse is
+  // registered, so at most two wakes are between the table and their
+  // acceptance. The third row leaves room for a deeper event port.
   localparam int unsigned SENT_DEPTH = 3;
 
   typedef logic [ZAM_WATCH_W-1:0] watch_index_t;
@@ -212,7 +213,7 @@ module zam_watch_table
   end
 
   // SENT QUEUE
-  // Wakes leave the event skid in the order they entered it, and the pulse
+  // Wakes leave the event port in the order they entered it, and the pulse
   // counts wakes only, so each pulse frees the oldest entry queued here.
   logic         sent_push_ready;
   logic         sent_valid;

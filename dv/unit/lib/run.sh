@@ -40,7 +40,6 @@ declare -A SOURCES=(
   [zam_find_first]="$LIB/zam_prio_arb.sv $LIB/zam_find_first.sv"
   [zam_rr_arb]="$LIB/zam_prio_arb.sv $LIB/zam_rr_arb.sv"
   [zam_fifo]="$LIB/zam_fifo.sv"
-  [zam_skid]="$LIB/zam_skid.sv"
   [zam_rf_1r1w]="$LIB/zam_rf_1r1w.sv"
 )
 
@@ -57,7 +56,6 @@ CONFIGS=(
   "zam_rr_arb N=64"
   "zam_fifo DEPTH=2"
   "zam_fifo DEPTH=5"
-  "zam_skid"
   "zam_rf_1r1w DEPTH=64 WIDTH=72"
   "zam_rf_1r1w DEPTH=128 WIDTH=129"
 )
@@ -147,7 +145,6 @@ TESTS=(
   "rf_128x129|tb_rf|DEPTH=128 WIDTH=129|$LIB/zam_rf_1r1w.sv $MODELS/fakeregfile_64x64.sv $MODELS/fakeregfile_128x64.sv $CHK/zam_rf_1r1w_chk.sv"
   "rf_128x64|tb_rf|DEPTH=128 WIDTH=64|$LIB/zam_rf_1r1w.sv $MODELS/fakeregfile_64x64.sv $MODELS/fakeregfile_128x64.sv $CHK/zam_rf_1r1w_chk.sv"
   "rf_64x8|tb_rf|DEPTH=64 WIDTH=8|$LIB/zam_rf_1r1w.sv $MODELS/fakeregfile_64x64.sv $MODELS/fakeregfile_128x64.sv $CHK/zam_rf_1r1w_chk.sv"
-  "skid|tb_skid||$LIB/zam_skid.sv $CHK/zam_handshake_chk.sv"
 )
 
 # Checker liveness: each design is broken on purpose and must trip the named assertion.
@@ -255,8 +252,6 @@ expect_trip() {
   record "$name trips $assertion" $?
 }
 
-mkdir -p "$BUILD/broken_skid"
-expect_trip broken_skid "$BUILD/skid/obj/Vtb_skid" "u_in_chk.a_valid_held" +break_input
 expect_trip broken_fifo "$BUILD/broken_fifo/obj/Vtb_fifo" "u_zam_fifo_chk.a_"
 expect_trip broken_arb "$BUILD/broken_arb/obj/Vtb_arb" "u_zam_rr_arb_chk.a_grant_onehot"
 
