@@ -353,11 +353,11 @@ The unit has 256 barriers. Each has a current generation bit (0 after reset), an
 #. Otherwise, if the count is not zero and *n* differs from the target, it gets BARRIER_ERROR.
 #. Otherwise it is counted. The first arrival of a generation sets the target to *n*. The arrival returns its index (the count before it). If the count reaches *n*, the arrival completes the generation: the count returns to zero, the current generation flips, and a release event for barrier *b* and generation *g* becomes pending.
 
-An arrival for the next generation can therefore be counted before the release of the previous one has left. A release counts as pending until its event is accepted on the event channel, and an arrival accepted within two cycles of that handshake may see either state. BARRIER_BUSY only happens when a generation completes twice while the event channel holds back its first release, for example with one participant.
+An arrival for the next generation can therefore be counted before the release of the previous one has left. A release counts as pending until its event is accepted on the event channel. An arrival accepted three or more cycles before that handshake sees the release pending, one accepted in the cycle of the handshake or later sees it done, and one accepted in the two cycles between may see either state. BARRIER_BUSY therefore happens only when a generation completes twice before its first release has been accepted, for example with one participant.
 
 Each completion produces exactly one release event, carrying the completed generation. When both generations of a barrier are pending, the older goes first. A release event is offered within 8 cycles of the acceptance of the completing arrival, provided ``evt_ready_i`` is high, and never before that acceptance. Barrier errors are counted and logged but do not raise the uncorrectable error log.
 
-Writing the ``BARRIER_CLEAR`` register returns a barrier to its reset state (generation 0, count zero, no target). A release of that barrier offered on the event channel by the cycle after the access phase of the write still completes, and every other pending release of the barrier is dropped. Software clears a barrier only while no arrival for it is in flight, and the outcome of an arrival racing the clear is either of the two orders.
+Writing the ``BARRIER_CLEAR`` register returns a barrier to its reset state (generation 0, count zero, no target). A release of that barrier offered on the event channel by the cycle after the access phase of the write still completes, but no longer counts as pending, so it makes no later arrival BARRIER_BUSY. Every other pending release of the barrier is dropped. Software clears a barrier only while no arrival for it is in flight, and the outcome of an arrival racing the clear is either of the two orders.
 
 Line port
 =========
