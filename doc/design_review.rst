@@ -2,7 +2,7 @@
 Design review
 =============
 
-Each fault below was shown with a concrete case against the architecture, or, for rows 16 to 19, against the pipeline stages of the clock target. Row 20 was found by a directed top-level test written from the specification. Rows 21 and 22 were found by a review of the victim stage with the choice behind both snapshots, and the RTL behaves as the fixed text says. Row 23 was found by a review of the poisoned-fill report queue in the fill engine. Rows 24 and 25 were found by a review of the third append cycle and its merge rule, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test on a registered form of the blocked flags of the pending-write-back table. Row 30 was found by a review of the port gating that keeps ``rst_ni`` off the input paths, and row 31 by a random soak of the whole block. Row 32 is the case that the one-cycle delay of held poison in the directory must cover. Rows 33 to 35 were found by a review of three register moves: the directory's own copy of the lookup address, the recall release one cycle after the handoff, and the fill beat data and poison registered at the fill engine's boundary. The review found no fault in the lookup copy. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``), the whole-block run (``make synth-hier``) and the unit syntheses (``syn/synth.sh``).
+Each fault below was shown with a concrete case against the architecture, or, for rows 16 to 19, against the pipeline stages of the clock target. Row 20 was found by a directed top-level test written from the specification. Rows 21 and 22 were found by a review of the victim stage with the choice behind both snapshots, and the RTL behaves as the fixed text says. Row 23 was found by a review of the poisoned-fill report queue in the fill engine. Rows 24 and 25 were found by a review of the third append cycle and its merge rule, and both are faults of the text only. Row 28 was found by a review of the registered force in write-back staging, and row 29 by the fill engine unit test on a registered form of the blocked flags of the pending-write-back table. Row 30 was found by a review of the port gating that keeps ``rst_ni`` off the input paths, and row 31 by a random soak of the whole block. Row 32 is the case that the one-cycle delay of held poison in the directory must cover. Rows 33 to 35 were found by a review of three register moves: the directory's own copy of the lookup address, the recall release one cycle after the handoff, and the fill beat data and poison registered at the fill engine's boundary. The review found no fault in the lookup copy. Rows 36 to 39 were found by directed cases at the ports of the shipped RTL, and row 40 by a reading of the layout constraints with OpenSTA. Rows 41 to 46 were found by a review of the change that mends rows 36 and 37. Every such fault is listed here with its fix and the test or run that covers it. Each covering test runs in ``make test``, except the protocol models (``make model``), the formal proof (``make formal``), the whole-block run (``make synth-hier``) and the unit syntheses (``syn/synth.sh``).
 
 .. list-table::
    :header-rows: 1
@@ -188,3 +188,58 @@ Each fault below was shown with a concrete case against the architecture, or, fo
      - data corruption if the order were broken
      - Only beat 0 writes the bit, and loading an MSHR leaves it. The next ReadUnique on T leaves in t+1, so its beat 0 is taken in t+2 at the earliest and cannot overwrite the bit before it is read. The directory and the error log take the poison bits in t+1.
      - Fill engine checker ``a_held_poison_next_cycle`` (the reported bits equal the poison of both beats at the pins), which fails on a copy that writes beat 0's bit one cycle late. Fill engine unit test (MSHR reuse in every miss stream, about 80 fills per seed with both beats back to back and beat 0 poisoned). Top-level test ``fill_beats_back_to_back``.
+   * - 36
+     - With ``evt_ready_i`` low, barriers 5 and 6 complete and barrier 5's release is offered. A ``BARRIER_CLEAR`` of barrier 6 follows. Barrier 6's release had already moved into the second register of the event arbiter's skid, where no clear reached it, so it left after barrier 5's. Software that reuses the barrier reads it as an early release of the new generation 0.
+     - extra event
+     - The event port is one register that loads only when it is empty or taken, so every event not offered on the port waits in its source. The barrier engine withdraws the offer of its output register in the cycle of a clear of that barrier and drops the register.
+     - Top-level test ``barrier_clear_queued``. Barrier unit test (clears of releases queued behind an offered event). Response unit test (``test_event_port``). Barrier checker ``a_no_offer_on_clear``. Barrier release proof (no hand-over in or after a clear).
+   * - 37
+     - With ``rsp_ready_i`` low, the barrier engine stopped taking arrivals after four answers, because each took a row of its response queue first. Arrivals behind waited unjudged in ingress. A completing arrival among them gave no release until responses flowed again, and an arrival accepted while its generation's release was pending was judged after that release had left and answered OK with a third release.
+     - missed target, wrong status
+     - The barrier engine is always ready and judges every arrival three cycles after its acceptance. Its response queue has eight rows, and ingress holds back its registered ready while eight decoded arrivals are not yet answered, from a credit pulse that the engine returns for each row that leaves.
+     - Top-level tests ``barrier_rsp_held`` and ``barrier_arrivals_held_long``. Barrier unit test (arrivals with the response port held). Barrier checkers ``a_always_ready`` and ``a_judged_next``, ingress checker on the outstanding count.
+   * - 38
+     - After a double-bit error on word w, a second operation on w was answered POISON and still raised the uncorrectable report, so ``ERRLOG_OVERFLOW`` counted it. The same operation merged into the first one's group was not counted, so the count depended on merging.
+     - wrong count
+     - A pass on a line that is already poisoned reports no single-bit or double-bit error and writes no poison. Readouts still report every error they find.
+     - Top-level test ``poison_no_recount``. Line buffer unit test (passes on poisoned lines over bad words). Line buffer checker ``a_poisoned_pass_sets_nothing`` and the error report assertions.
+   * - 39
+     - An APB setup phase in cycle c and ``rst_ni`` low in c + 1. The select into the register block is gated with ``rst_ni`` at the top, while its checker is disabled only by the block's registered reset copy, so ``a_setup_before_access`` and ``a_enable_with_select`` fired on a legal reset.
+     - false checker failure
+     - The host protocol is checked on the top-level ports against ``rst_ni``. The register block's checker keeps only the rules that hold on the gated select. No other input is gated with ``rst_ni``.
+     - Top-level test ``reset_after_apb_setup`` (read and write, a master that keeps or drops the select in the reset cycle, with and without traffic).
+   * - 40
+     - Every layout unit took its inputs to change no earlier than 111.1 ps after the clock and demanded nothing of its outputs, so a path from a flop of one unit to a flop or macro pin of another was hold-checked by neither run. The write slot register of ``zam_lb_rmw`` reaches ``waddr_in`` of the bank macros through one mux of ``zam_lb_bank_sched`` with -3.2 ps of hold slack at BC, and ``wen_in`` with -12.4 ps.
+     - unchecked hold, data corruption if violated
+     - Every input is taken to change 25 ps after the clock, under the fastest flop clock-to-output of the library at BC, and every output is held to the same 25 ps, so both sides of a unit boundary are checked (Synthesis, section Constraints).
+     - ``make pnr`` with the current constraints (Synthesis, section Layout results).
+   * - 41
+     - The change text did not say what happens when a clear meets the release arbiter's pick in the same cycle. If the output register reloaded with the cleared barrier, or stayed dropped without reloading, a cleared release would leave or every release would stop.
+     - wrong text
+     - The release arbiter masks a barrier cleared in that cycle, and a dropped output register reloads in the next cycle like an empty one.
+     - Barrier release proof. Barrier unit test (clears in every cycle around a hand-over).
+   * - 42
+     - The specification dropped releases "not yet offered" at the clear without naming the cycle. A release handed over in the cycle of the access phase is first offered in the next one and still leaves.
+     - missing rule
+     - The Barriers section names the cycle after the access phase as the last in which an offered release still completes.
+     - Top-level test ``barrier_clear_queued``, whose model keeps only the release offered at the clear.
+   * - 43
+     - The specification allowed either BUSY outcome "within a few cycles" of a release handshake and said that BARRIER_BUSY needs a held event channel. With ``evt_ready_i`` high and one participant, arrivals for generations 0, 1, 0, 0 and 0 in five cycles get BARRIER_BUSY for the last three.
+     - wrong text
+     - The Barriers section gives the window in cycles (an arrival accepted in the two cycles before the handshake may see either state) and says that BARRIER_BUSY needs two completions before the first release is accepted.
+     - Barrier unit test (arrivals around each handshake). Top-level test ``barrier_rsp_held``.
+   * - 44
+     - A clear withdraws the release offer of the barrier engine without a handshake, so a valid-held assertion on that internal channel would fail on a legal clear.
+     - missing check
+     - The response checker checks the release channel for known values and the barrier checker asserts that the offer falls without a handshake only in the cycle of a clear of its barrier.
+     - Barrier and response unit tests, with both checkers bound.
+   * - 45
+     - The Wake section still said that ``evt_ready_i`` reaches only the skid and its pulse flop, and the watch proof modelled a two-entry skid. With one port register ``evt_ready_i`` reaches the barrier engine's hand-over and the watch table's drain through one gate.
+     - wrong text, untimed path
+     - The architecture describes the port register, and the watch proof models it. The new path starts at a port of each unit and is timed by the unit layouts and by ``make synth``.
+     - Watch wake proof. ``make pnr`` of ``barrier`` and ``watch_table``. ``make synth``.
+   * - 46
+     - With ``rsp_ready_i`` low, ``req_ready_o`` falls once the barrier answers fill their rows, although entries are free, and the specification named no such condition.
+     - missing rule
+     - The Request section lists each condition that takes ``req_ready_o`` low, with its depth.
+     - Top-level test ``barrier_arrivals_held_long``.
