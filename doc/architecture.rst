@@ -208,7 +208,7 @@ Read-modify-write pipeline
      - FP stages two and three, integer result delayed
    * - P5
      - write stage for every pass: ECC encode, bank write, result to the response unit, watch arm and wake mark, retire to the tracker
-   * - P6, P7
+   * - P6
      - forwarding history over the bank read-during-write window
 
 The pipeline never stalls. The write stage is at one depth for every op, so two passes never meet on a bank write port.
