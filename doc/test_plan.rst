@@ -264,6 +264,10 @@ Barrier and wait tests
      - responses stalled while eight, five and two arrivals at 50-participant barriers are followed by a one-participant barrier, events ready. Then, with events stalled too, a one-participant barrier completes generations 0 and 1, nine, six, three or no other arrivals follow, then generation 0 again. Events open 100 cycles later, responses 100 cycles after that
      - release within 8 cycles of the completing arrival while earlier answers are held. The third arrival answered BARRIER_BUSY with two releases when it was accepted more than 16 cycles before the first release, OK with three when accepted more than 16 cycles after. Each case reached at least once with answers held back, whatever the number of answers the request port lets wait
      - U5
+   * - ``barrier_arrivals_held_long``
+     - eight rounds of 40 to 63 barrier arrivals offered back to back while responses are held for 60 to 500 cycles, at random barriers of one to nine participants with generation and count mismatches, in every other round mixed with illegal requests and atomics on four resident lines. Events are always ready, stalled for the hold or random, and responses open with random backpressure
+     - the request port stops taking requests at least 16 cycles before each hold ends with requests still offered, exactly one answer per request, and with events always ready every release within 8 cycles of its completing arrival, some of them while responses are held. Ready must be seen low with only barrier arrivals in flight and responses held, and the number accepted in such a hold is reported
+     - U5
    * - ``wait_basic``
      - armed and refused WAITs, a failed compare, a store
      - statuses, one WRITE wake, none for the refused WAIT

@@ -20,6 +20,7 @@ class zam_tb_home;
   bit asked[bit [41:0]];  // lines addressed since the last reset
   zam_tb_done_t flight[4096];
   int n_flight;
+  int n_flight_barrier;  // barrier arrivals among them
   zam_tb_done_t done[$];
 
   // ECC INJECTION
@@ -38,6 +39,7 @@ class zam_tb_home;
   longint last_accept;
   longint last_rsp;
   bit progress;
+  bit refused;  // an offer met req_ready_o low in the cycle that ended
 
   function new(zam_scoreboard sb_h, longint unsigned seed);
     bit used[1024];
@@ -60,6 +62,8 @@ class zam_tb_home;
     inject_armed = 1'b0;
     for (int i = 0; i < 4096; i++) txn_busy[i] = 1'b0;
     n_flight = 0;
+    n_flight_barrier = 0;
+    refused = 1'b0;
     asked.delete();
   endfunction
 
@@ -94,6 +98,7 @@ class zam_tb_home;
   // Handshake of the cycle that ended, then the offer for the next one.
   function void tick(longint cycle, bit req_ready, bit next_in_reset);
     progress = 1'b0;
+    refused  = offering && !req_ready;
     if (offering && req_ready) begin
       zam_tb_log::note(cycle, $sformatf(
                        "req txn 0x%03x src 0x%03x opcode %0d func %0d size %0d addr 0x%012x data 0x%064x",
@@ -117,6 +122,7 @@ class zam_tb_home;
       flight[cur_txn].txn = cur_txn;
       flight[cur_txn].accept_cycle = cycle;
       n_flight++;
+      if (cur.opcode == zam_pkg::ZAM_OP_BARRIER) n_flight_barrier++;
       accepted++;
       if (first_accept < 0) first_accept = cycle;
       last_accept = cycle;
@@ -155,6 +161,7 @@ class zam_tb_home;
                         ));
     txn_busy[txn] = 1'b0;
     n_flight--;
+    if (flight[txn].op.opcode == zam_pkg::ZAM_OP_BARRIER) n_flight_barrier--;
     if (keep_log) begin
       zam_tb_done_t d = flight[txn];
       d.rsp_cycle = cycle;

@@ -472,6 +472,7 @@ class zam_tb_tests;
       "barrier_clear": test_barrier_clear();
       "barrier_clear_queued": test_barrier_clear_queued();
       "barrier_rsp_held": test_barrier_rsp_held();
+      "barrier_arrivals_held_long": test_barrier_arrivals_held_long();
       "wait_table_full": test_wait_table_full();
       "recall_wakes_watchers": test_recall_wakes_watchers();
       "merged_compare": test_merged_compare();

@@ -582,6 +582,253 @@ task test_barrier_rsp_held();
          ));
 endtask
 
+// BARRIER ARRIVALS PAST THE HELD ANSWERS
+// Every round holds the response channel for its own time and offers 40 to
+// 63 barrier arrivals back to back, in odd rounds mixed with illegal
+// requests and atomics on resident lines. The request port has to stop
+// taking them before the stream runs out. The event channel is always
+// ready, stalled for the hold or random, and when it is always ready every
+// release is timed against its completing arrival. The stimulus keeps its
+// own view of each barrier only to pick arrivals that complete or fail, and
+// corrects it from the responses after each round, because a BARRIER_BUSY
+// answer leaves that view behind.
+function zam_tb_op_t held_illegal(bit [41:0] line);
+  bit [3:0] opcode = env.rng.chance(50) ? ZAM_OP_LOAD : ZAM_OP_STORE;
+  int word = 8 * env.rng.below(8);
+  case (env.rng.below(3))
+    0: return make_op(4'(6 + env.rng.below(10)), 4'd0, 3'd3, addr_of(line, word), pick_value(3));
+    1: return make_op(opcode, 4'(11 + env.rng.below(5)), 3'd3, addr_of(line, word), pick_value(3));
+    default:
+    return make_op(opcode, 4'd0, 3'd3, addr_of(line, word + 1 + env.rng.below(7)), pick_value(3));
+  endcase
+endfunction
+
+task test_barrier_arrivals_held_long();
+  localparam int Rounds = 8;
+  localparam longint StallTail = 16;  // cycles of refusals that end a hold
+  int holds[Rounds] = '{60, 150, 90, 300, 70, 500, 120, 220};
+  int sizes[7] = '{1, 1, 2, 3, 4, 6, 9};
+  bit generation[256];
+  int count[256];
+  int target[256];
+  zam_tb_lines_t lines;
+  int reached = 0;
+  int depth_min = 4096;
+  int depth_max = 0;
+  int arrivals = 0;
+  int others = 0;
+  int completions = 0;
+  int errors = 0;
+  int busy = 0;
+  int timed = 0;
+  int behind = 0;
+  longint worst = 0;
+
+  for (int s = 0; s < 4; s++) lines.push_back(line_in(s, 900 + s));
+  warm(lines);
+
+  for (int round = 0; round < Rounds; round++) begin
+    int events = round % 3;  // 0 always ready, 1 stalled for the hold, 2 random
+    bit mixed = round % 2 == 1;
+    int stream = 40 + env.rng.below(24);
+    int pool[6];
+    int labels[$];
+    int barrier_labels[$];
+    zam_tb_done_t outcomes[$];
+    longint taken;
+    longint start;
+    longint raised;
+    longint last_take;
+    int held;
+    bit only_arrivals = 1'b0;
+    bit generation_before[256] = generation;
+    int count_before[256] = count;
+    int target_before[256] = target;
+
+    // STREAM
+    foreach (pool[i]) pool[i] = 32 + env.rng.below(24);
+    env.evt.ready_pct = events == 0 ? 100 : (events == 1 ? 0 : 20 + env.rng.below(60));
+    env.rsp.ready_pct = 0;
+    step(2);
+    start  = env.cycle;
+    taken = env.home.accepted;
+    for (int a = 0; a < stream; a++) begin
+      int b = pool[env.rng.below(6)];
+      int kind = env.rng.below(100);
+      int n = count[b] > 0 ? target[b] : sizes[env.rng.below(7)];
+      int label;
+      if (mixed && env.rng.chance(25)) begin
+        bit [41:0] line = lines[env.rng.below(4)];
+        labels.push_back(send(env.rng.chance(40) ? held_illegal(line) : random_op(line)));
+        others++;
+      end
+      if (kind < 8) begin
+        label = barrier_arrive(b, n, !generation[b]);
+      end else if (kind < 16 && count[b] > 0) begin
+        label = barrier_arrive(b, target[b] % 4096 + 1, generation[b]);
+      end else begin
+        label = barrier_arrive(b, n, generation[b]);
+        if (count[b] == 0) target[b] = n;
+        count[b]++;
+        if (count[b] == n) begin
+          count[b] = 0;
+          generation[b] = !generation[b];
+        end
+      end
+      labels.push_back(label);
+      barrier_labels.push_back(label);
+    end
+    arrivals += stream;
+
+    // HOLD
+    last_take = env.cycle;
+    for (int c = 0; c < holds[round]; c++) begin
+      bit rsp_low = !env.rsp.ready;
+      step(1);
+      if (env.home.progress) last_take = env.cycle;
+      if (env.home.refused && rsp_low && env.home.n_flight > 0 &&
+          env.home.n_flight == env.home.n_flight_barrier)
+        only_arrivals = 1'b1;
+    end
+    held = int'(env.home.accepted - taken);
+    expect_true(env.home.queue.size() > 0 || env.home.offering, $sformatf(
+                "round %0d: all %0d requests accepted while responses were held for %0d cycles",
+                round,
+                labels.size(),
+                holds[round]
+                ));
+    expect_true(env.cycle - last_take > StallTail, $sformatf(
+                "round %0d: request accepted %0d cycles before the end of a %0d-cycle hold, %0d accepted in all",
+                round,
+                env.cycle - last_take,
+                holds[round],
+                held
+                ));
+    if (only_arrivals) reached++;
+    if (!mixed) begin
+      if (held < depth_min) depth_min = held;
+      if (held > depth_max) depth_max = held;
+    end
+
+    // DRAIN WITH BACKPRESSURE
+    raised = env.cycle;
+    if (events == 1) env.evt.ready_pct = 100;
+    env.rsp.ready_pct = 30 + env.rng.below(60);
+    wait_home_idle();
+    env.rsp.ready_pct = 100;
+    env.evt.ready_pct = 100;
+    settle(32);
+
+    // ONE ANSWER EACH
+    foreach (labels[i]) begin
+      int answers = 0;
+      foreach (env.home.done[k]) if (env.home.done[k].op.label == labels[i]) answers++;
+      expect_true(answers == 1, $sformatf(
+                  "round %0d: request %0d of %0d answered %0d times", round, i, labels.size(), answers));
+    end
+    foreach (barrier_labels[i]) begin
+      zam_tb_done_t d;
+      wait_done(barrier_labels[i], d);
+      outcomes.push_back(d);
+    end
+    outcomes.sort with (item.accept_cycle);
+
+    // RELEASE TIMING
+    if (events == 0) begin
+      bit seen[256];
+      foreach (pool[i]) begin
+        int b = pool[i];
+        longint accepted[$];
+        int k = 0;
+        if (seen[b]) continue;
+        seen[b] = 1'b1;
+        foreach (outcomes[j])
+        if (outcomes[j].op.data[7:0] == 8'(b) && outcomes[j].status == ZAM_ST_OK &&
+            outcomes[j].data[12])
+          accepted.push_back(outcomes[j].accept_cycle);
+        expect_true(releases_since(b, start) == accepted.size(), $sformatf(
+                    "round %0d: %0d releases of barrier %0d for %0d completions",
+                    round,
+                    releases_since(b, start),
+                    b,
+                    accepted.size()
+                    ));
+        foreach (env.evt.events[j]) begin
+          zam_tb_evt_t e = env.evt.events[j];
+          longint latency;
+          if (!e.type_ || e.barrier != 8'(b) || e.cycle < start) continue;
+          latency = e.cycle - accepted[k];
+          expect_true(latency >= 1 && latency <= 8, $sformatf(
+                      "round %0d: release of barrier %0d generation %0d in cycle %0d, %0d cycles after its completing arrival, responses held until cycle %0d, target 8",
+                      round,
+                      b,
+                      e.generation,
+                      e.cycle,
+                      latency,
+                      raised
+                      ));
+          if (latency > worst) worst = latency;
+          if (e.cycle < raised) behind++;
+          timed++;
+          k++;
+        end
+      end
+    end
+
+    // VIEW FROM THE ANSWERS
+    generation = generation_before;
+    count = count_before;
+    target = target_before;
+    foreach (outcomes[i]) begin
+      int b = int'(outcomes[i].op.data[7:0]);
+      case (outcomes[i].status)
+        ZAM_ST_OK: begin
+          if (outcomes[i].data[12]) begin
+            generation[b] = !outcomes[i].op.data[20];
+            count[b] = 0;
+            completions++;
+          end else begin
+            generation[b] = outcomes[i].op.data[20];
+            count[b] = int'(outcomes[i].data[11:0]) + 1;
+            target[b] = int'(outcomes[i].op.data[19:8]) + 1;
+          end
+        end
+        ZAM_ST_BAR_ERR: errors++;
+        ZAM_ST_BAR_BUSY: busy++;
+        default:
+        fail($sformatf(
+             "round %0d: barrier arrival answered status %0d", round, outcomes[i].status));
+      endcase
+    end
+  end
+
+  expect_true(completions > 0 && errors > 0, $sformatf(
+              "%0d completions and %0d barrier errors over all rounds", completions, errors));
+  expect_true(timed > 0 && behind > 0, $sformatf(
+              "case not covered: %0d releases timed, %0d of them with responses held",
+              timed,
+              behind
+              ));
+  finish(reached > 0, $sformatf(
+         "ready low after %0d to %0d arrivals with responses held; %0d arrivals, %0d other requests, %0d completions, %0d errors, %0d busy; %0d releases within %0d cycles, %0d with responses held; %0d of %0d rounds refused with only arrivals outstanding",
+         depth_min,
+         depth_max,
+         arrivals,
+         others,
+         completions,
+         errors,
+         busy,
+         timed,
+         worst,
+         behind,
+         reached,
+         Rounds
+         ), $sformatf(
+         "case not covered: ready never low with only barrier arrivals outstanding and responses held in %0d rounds",
+         Rounds
+         ));
+endtask
+
 // WATCH TABLE FULL
 // 128 watches on one word fill the table, the next WAIT is refused and
 // counted, and one store wakes all of them.
