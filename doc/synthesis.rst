@@ -178,20 +178,22 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 ``zam_recall_engine``                   27,813  344.1        344.1        905.6        623.6        1,154.2
 ``zam_fill_table``                      21,732  397.5        397.5        655.0        838.7        1,285.0
 ``zam_fill_stage`` (16-bit words)       24,527  397.8        397.8        706.0        779.4        1,280.8
-``zam_lb_rmw``                          24,829  431.1        431.1        1,093.3      836.7        571.0
+``zam_lb_rmw``                          25,049  323.4        323.4        1,100.5      793.3        589.1
 ``zam_fill_mshr``                       22,854  389.7        389.7        828.1        1,057.9      977.1
 ``zam_fill_wb_stage``                   21,162  465.9        465.9        1,125.5      886.3        1,573.1
 ``zam_combiner``                        23,054  363.1        363.1        631.3        981.7        1,176.3
 ``zam_fill_wb_lanes``                   17,237  312.8        312.8        776.7        927.5        1,373.0
 ``zam_fill_stage`` (four 64-bit)        14,766  471.0        471.0        984.9        991.3        1,547.4
 ``zam_lb_bank_sched``                   9,775   435.6        435.6        1,090.7      1,269.1      1,763.4
-``zam_ingress``                         9,368   529.3        529.3        954.5        1,073.6      1,480.3
+``zam_ingress``                         9,366   449.1        449.1        935.0        1,072.8      1,474.3
+``zam_response``                        16,579  574.5        574.5        1,036.9      982.6        1,491.0
+``zam_barrier``                         13,992  373.6        454.6        500.4        1,040.1      373.6
 ``zam_fp_alu``                          6,613   316.2        n/a          n/a          n/a          n/a
 ``zam_lb_bank_array``                   5,118   619.0        none         1,125.1      619.0        none
 ``zam_fill_poison``                     4,880   653.0        653.0        1,085.1      1,372.8      1,656.7
 ======================================  ======  ===========  ===========  ===========  ===========  ===========
 
-The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In every other unit with all four classes, the worst path runs from an input port to an output port.
+The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In ``zam_barrier`` the worst path runs between registers, from the barrier number of the update stage into the has-target flops and the forwarding register. In every other unit with all four classes, the worst path runs from an input port to an output port. In ``zam_lb_rmw`` it runs from ``poison_i`` through the slot select of the line's poison into the error reports, which a pass on a poisoned line no longer raises.
 
 Layout costs setup slack that a unit run does not see. Of the units whose unit synthesis and passing layout are of the same RTL (Layout results), ``zam_fill_poison`` lost 71.4 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` with 16-bit words 91.9 ps, ``zam_fill_wb_stage`` 112.5 ps, ``zam_fill_stage`` with four 64-bit buffers 136.9 ps, ``zam_combiner`` 203.7 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_lb_directory`` 265.2 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps, ``zam_lb_bank_sched`` 302.0 ps, ``zam_fill_table`` 308.9 ps, ``zam_ingress`` 314.2 ps and ``zam_fill_victim`` 472.7 ps. ``zam_recall_engine`` lost 323.1 ps.
 
