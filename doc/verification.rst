@@ -135,6 +135,7 @@ The table of record is ``dv/mutants/mutants.tsv``. Each row is a one-line fault:
 - The common library has M42 (control) and M43 (datapath), from a second draw of two, after its rows M01 and M02 left with the skid buffer.
 - The tracker unit covers the combiner files as well. Four of its rows (M12, M14, M15 and M16) are on the combiner.
 - M40 and M41 were placed by hand, not drawn, on the tracker's own copies of the line-valid state and the recall block. M40 keeps the valid copy set through a drain, and M41 holds the registered block at zero.
+- M44 was placed by hand on the barrier credit of ingress's registered ready, which it removes, so that ingress takes barrier arrivals past the room for their answers. ``barrier_arrivals_held_long`` catches it.
 
 RTL changes move lines. The runner looks for the old text within 40 lines of the recorded line and runs the row there, noting the new line in its report. When the text is not found, or the changed module no longer elaborates, the row is reported as ``line gone`` or ``no build`` and the run fails. Such a row leaves the table, and its id and reason go into ``dv/mutants/removed.tsv``.
 
@@ -145,7 +146,7 @@ Results
 
 In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 34 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
 
-Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`` lists M01, M02, M05, M07, M09, M13, M23 and M37 with their reasons. The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters`` and M41 ``recall_mid_combine``.
+Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`` lists M01, M02, M05, M07, M09, M13, M23 and M37 with their reasons. The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters``, M41 ``recall_mid_combine`` and M44 ``barrier_arrivals_held_long``.
 
 CI run time
 ===========
