@@ -295,3 +295,11 @@ The fourth soak ran on the RTL with the directory's own copy of the lookup addre
 - ``make soak SEEDS="149 ... 160" ROUNDS=300``: all 12 seeds pass, with 522,169 to 552,503 operations, 77 to 101 resets and 11,338 to 13,097 recalls each.
 - ``race_storm`` on seeds 561 to 580, and on seeds 621 to 625 the three boundary tests, ``recall_latency``, ``recall_forced_staging``, ``recall_livelock``, ``miss_stream`` and every test whose name contains ``poison``, ``ecc`` or ``recall`` (36 tests): all 200 runs pass. ``miss_stream`` gives 0.768 to 0.780 ops per cycle and the worst recall write-back is 16 cycles in ``recall_latency`` and 21 to 23 in ``recall_forced_staging``.
 - ``make soak-fill`` on seeds 41 to 64 and 70 to 75 at length 5: the miss stream with 90 % of the bank ports misses the bench's 0.78 floor on seeds 44, 47, 51, 60, 73 and 75, against 7 of the same 30 seeds on the RTL before the register moves with the bench of that RTL. Five of them give 0.7789 to 0.7793 fills per cycle with 77 to 185 held cycles, the set-full loss of the Third soak. Seed 51 gives 0.7740 with 5 held cycles and 5 stalled beats. The fill engine RTL before the boundary registers gives the same 0.7740 on this bench and seed, so the figure follows from the bench's stimulus, whose random draws changed with the bench. We have not traced where that seed loses its fills. No assertion fired in any run.
+
+Fifth soak
+----------
+
+The fifth soak ran on the shipped RTL, with the event port as one register, the barrier engine judging every arrival three cycles after its acceptance with the credit in ingress, and no error report from a pass on a poisoned line.
+
+- ``make soak SEEDS="161 ... 166" ROUNDS=300``: all 6 seeds pass, with 527,303 to 554,128 operations, 81 to 90 resets and 11,814 to 13,446 recalls each.
+- ``make soak-fill`` was not run, because the fill engine did not change.
