@@ -196,7 +196,7 @@ Each fault below was shown with a concrete case against the architecture, or, fo
    * - 37
      - With ``rsp_ready_i`` low, the barrier engine stopped taking arrivals after four answers, because each took a row of its response queue first. Arrivals behind waited unjudged in ingress. A completing arrival among them gave no release until responses flowed again, and an arrival accepted while its generation's release was pending was judged after that release had left and answered OK with a third release.
      - missed target, wrong status
-     - The barrier engine is always ready and judges every arrival three cycles after its acceptance. Its response queue has eight rows, and ingress holds back its registered ready while eight decoded arrivals are not yet answered, from a credit pulse that the engine returns for each row that leaves.
+     - The barrier engine is always ready and judges every arrival three cycles after its acceptance. Its response queue has eight rows, and ingress holds back its registered ready while eight decoded arrivals still have their row there, from a credit pulse that the engine returns for each row that leaves.
      - Top-level tests ``barrier_rsp_held`` and ``barrier_arrivals_held_long``. Barrier unit test (arrivals with the response port held). Barrier checkers ``a_always_ready`` and ``a_judged_next``, ingress checker on the outstanding count.
    * - 38
      - After a double-bit error on word w, a second operation on w was answered POISON and still raised the uncorrectable report, so ``ERRLOG_OVERFLOW`` counted it. The same operation merged into the first one's group was not counted, so the count depended on merging.
