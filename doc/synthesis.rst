@@ -195,7 +195,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In ``zam_barrier`` the worst path runs between registers, from the barrier number of the update stage into the has-target flops and the forwarding register. In every other unit with all four classes, the worst path runs from an input port to an output port. In ``zam_lb_rmw`` it runs from ``poison_i`` through the slot select of the line's poison into the error reports, which a pass on a poisoned line no longer raises.
 
-Layout costs setup slack that a unit run does not see. Of the units whose unit synthesis and passing layout are of the same RTL (Layout results), ``zam_fill_poison`` lost 71.4 ps of worst slack at WC, ``zam_int_alu`` 100.3 ps, ``zam_fill_stage`` with 16-bit words 91.9 ps, ``zam_fill_wb_stage`` 112.5 ps, ``zam_fill_stage`` with four 64-bit buffers 136.9 ps, ``zam_combiner`` 203.7 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_lb_directory`` 265.2 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_rmw`` 286.7 ps, ``zam_lb_bank_sched`` 302.0 ps, ``zam_fill_table`` 308.9 ps, ``zam_ingress`` 314.2 ps and ``zam_fill_victim`` 472.7 ps. ``zam_recall_engine`` lost 323.1 ps.
+Layout costs setup slack that a unit run does not see. Of the units whose unit synthesis and layout under the current constraints are of the same RTL (Layout results), ``zam_ingress`` lost 69.4 ps of worst slack at WC, ``zam_fill_poison`` 73.8 ps, ``zam_int_alu`` 100.3 ps, ``zam_response`` 133.8 ps, ``zam_fill_stage`` with four 64-bit buffers 138.9 ps, ``zam_lb_bank_array`` 159.1 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_bank_sched`` 307.1 ps and ``zam_barrier`` 312.7 ps. Under the earlier constraints, whose maximum delays were the same, ``zam_fill_stage`` with 16-bit words lost 91.9 ps, ``zam_fill_wb_stage`` 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_lb_directory`` 265.2 ps, ``zam_fill_table`` 308.9 ps, ``zam_recall_engine`` 323.1 ps and ``zam_fill_victim`` 472.7 ps.
 
 Port paths
 ----------
@@ -299,64 +299,113 @@ Hold is repaired to 20 ps above zero after the clock tree and after global routi
 Layout results
 --------------
 
-Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit. All runs use the current SDC, which launches and captures the port delays at a register clock pin, with the flow's default hold buffer limit and three to eight threads, on eight cores, at most two at a time and beside unit syntheses and tests at the lowest priority.
+Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit with the current constraints, whose minimum port delays check hold on both sides of every unit boundary (Constraints). Each run had four threads, on eight cores, at most two runs at a time, beside unit syntheses, tests and a soak at lower priority.
 
 =====================  =======  ========  ==========  ========  =======  ========  =======
 Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =====================  =======  ========  ==========  ========  =======  ========  =======
-``zam_recall_engine``  89,936   0         0           21.0      60.0     439.3     23.6
-``lb_directory``       88,116   0         0           193.0     89.8     533.2     42.3
-``fill_victim``        80,430   0         0           124.5     128.1    683.0     82.7
-``fill_wb_stage``      71,576   0         0           353.4     54.8     618.0     21.5
-``lb_rmw``             70,122   0         0           144.4     50.3     541.6     17.1
-``zam_combiner``       62,940   0         0           159.4     83.3     528.1     19.4
-``fill_stage``         58,587   0         0           305.9     85.7     599.4     38.7
-``fill_table``         56,721   0         0           88.6      92.9     474.3     41.0
-``fill_wb_lanes``      56,409   0         0           58.2      99.9     542.0     43.4
-``zam_response``       45,897   0         0           301.3     85.8     573.6     18.9
-``zam_watch_table``    45,843   0         0           108.6     92.8     751.9     40.9
-``fill_stage_wide``    38,667   0         0           334.1     86.6     603.7     45.3
-``zam_lb_bank_sched``  35,369   0         0           133.6     78.0     504.6     34.7
-``zam_barrier``        33,910   0         0           51.9      93.0     734.2     13.8
-``lb_bank_array``      33,343   0         0           456.2     115.9    899.6     75.2
-``zam_ingress``        25,181   0         0           215.1     93.9     556.8     41.5
-``zam_fp_alu``         15,946   0         0           44.0      90.8     841.6     39.7
-``zam_int_alu``        15,929   0         0           6.5       301.5    443.7     255.5
-``zam_csr``            14,559   0         0           446.9     83.9     793.8     37.1
-``fill_poison``        12,934   0         0           581.6     86.2     714.7     36.6
-``zam_lb_wake``        9,544    0         0           56.7      90.6     489.3     40.3
+``zam_tracker``        101,128  0         0           49.6      24.3     502.0     16.8
+``fill_mshr``          67,376   0         0           128.4     27.0     453.2     17.4
+``zam_watch_table``    45,903   0         0           102.3     52.0     751.2     16.8
+``zam_response``       45,384   0         0           440.7     54.3     654.9     23.3
+``fill_stage_wide``    39,109   0         0           332.1     27.2     603.4     20.3
+``zam_lb_bank_sched``  35,378   0         0           128.5     34.5     503.9     20.6
+``zam_barrier``        34,969   0         0           60.9      40.8     638.6     17.8
+``lb_bank_array``      34,094   0         0           459.9     77.9     901.0     18.3
+``zam_ingress``        25,014   0         0           379.7     48.3     620.1     27.8
+``zam_fp_alu``         15,946   0         0           44.0      36.1     841.6     24.0
+``zam_int_alu``        15,929   0         0           6.5       89.3     443.7     43.3
+``zam_csr``            14,559   0         0           446.9     32.6     793.8     22.9
+``fill_poison``        13,062   0         0           579.2     30.7     712.1     21.9
+``zam_lb_wake``        9,544    0         0           56.7      75.0     489.3     40.3
 =====================  =======  ========  ==========  ========  =======  ========  =======
 
-Slacks are in picoseconds. ``zam_int_alu`` has no register, so it keeps the plain clock reference and its run equals the one with the previous SDC. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. Three units have less setup slack at WC with the current SDC than with the previous one: ``zam_fp_alu`` 44.0 ps against 120.1 ps, from ``fmt_i`` into its first stage, ``zam_barrier`` 51.9 ps against 234.2 ps, from ``ctrl_i`` into ``out_barrier_q``, and ``zam_watch_table`` 108.6 ps against 116.1 ps. Their inputs are now launched at a register clock pin behind the tree, as the flops that drive them in the block are, so input paths no longer gain the insertion delay that the ideal edge gave them.
 
-With the port reference the clock tree step of ``lb_bank_array`` found no hold violation, and neither did the repair after global routing. With the ideal edge the same unit failed hold by up to 339.6 ps on the address and data pins of its 16 macros and stopped at the repair's buffer limit. ``fill_stage`` is ``zam_fill_stage`` with 16 buffers of 16-bit words, and ``fill_stage_wide`` the same module with four buffers of 64-bit words, which times the full-width data select that the 16-bit run leaves out. The detailed routes of ``fill_mshr`` and ``fill_wb_lanes`` took 81 and 76 minutes and peaked at 9.4 and 7.9 GB, beside unit syntheses and test builds.
+Slacks are in picoseconds. The worst hold slack at WC of every unit is lower than in its run under the earlier constraints, whose minimum port delay was 111.1 ps both ways, because the port paths are now hold-checked and repaired. ``lb_bank_array``, whose macro address, enable and data pins take their inputs almost straight from ports, went from 115.9 to 77.9 ps at WC and has 34,094 cells against 33,343, and ``zam_int_alu`` went from 301.5 to 89.3 ps. The worst hold slack at BC after routing is 16.8 ps.
 
-Units without a pass
---------------------
+``zam_int_alu`` has no register, so it keeps the plain clock reference. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. ``fill_stage_wide`` is ``zam_fill_stage`` with four buffers of 64-bit words, which times the full-width data select that the 16-bit ``fill_stage`` run leaves out.
 
-The units below have no passing layout of their shipped RTL, so ``make pnr`` on the whole list fails. A run that was stopped or killed counts as not run.
+From the start of the flow to the routed database, the runs took ``zam_tracker`` 75 minutes and 14.4 GB, ``fill_mshr`` 62 minutes and 9.5 GB, ``zam_watch_table`` 22 minutes and 6.9 GB, ``zam_response`` 22 minutes and 6.6 GB, ``fill_stage_wide`` 19 minutes and 5.8 GB, ``zam_lb_bank_sched`` 24 minutes and 5.4 GB, ``zam_barrier`` 25 minutes and 5.3 GB, ``lb_bank_array`` 20 minutes and 6.0 GB, ``zam_ingress`` 12 minutes and 6.2 GB, ``zam_fp_alu`` 9 minutes and 3.3 GB, ``zam_int_alu`` 6 minutes and 2.1 GB, ``zam_csr`` 7 minutes and 3.1 GB, ``fill_poison`` 6 minutes and 3.0 GB, ``zam_lb_wake`` 6 minutes and 4.1 GB at their peak. The larger units peak at 9 to 15 GB in detailed route, so two of them are not routed at once.
+
+Units without a run
+-------------------
+
+The units below have no run of their shipped RTL under the current constraints, so ``make pnr`` on the whole list fails. The figures are of their last passing runs, under the earlier constraints, which took every input to change 111.1 ps after the clock and asked nothing of the outputs. Those runs did not check hold on a path that crosses a unit boundary. A run that was stopped or killed counts as not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 50 32
+   :widths: 20 10 10 10 10 10 30
 
    * - Unit
-     - Result
-     - Path or reason
-   * - ``zam_tracker``
-     - Not run on the shipped RTL, which passes the head address of the next cycle from the chain interface to the directory interface. The previous RTL passed with 100,287 cells, setup 72.3 ps and hold 54.5 ps at WC, setup 494.6 ps and hold 13.7 ps at BC.
-     - not run
-   * - ``fill_mshr``
-     - Not run on the shipped RTL, which registers the lane poison. The previous RTL passed with 68,629 cells, setup 134.7 ps and hold 94.5 ps at WC, setup 459.4 ps and hold 41.7 ps at BC.
-     - not run
-
-``zam_recall_engine`` passes on its second run. The first, of the RTL with the registered release and the drain pick before its restructure, missed setup at WC by 3.8 ps (87,067 cells), from ``first_pass_owed_i`` to ``residency.drain_slot``, an input-to-output path through the drain pick. The drain pick is now a kept submodule, ``zam_recall_drain``, that selects each entry's quiet bit and the drained slot by one-hot AND-OR (Port paths). The worst path of the passing run runs from ``first_pass_owed_i`` to ``recall_block_next_o`` with 21.0 ps, also from an input to an output.
-
-``lb_directory`` passes with its lookup from the directory's copy of the head address of the chain queue. Both earlier runs, with the lookup from the port, missed by 9.2 and 9.7 ps on the lookup. The worst path of this run is the eviction flag, ``alloc_slot_i`` to ``evict_valid_o``, an input-to-output path with 193.0 ps.
-
-A run of the tracker before it kept its own line-valid and recall-block flops was stopped after the clock tree, at -130.2 ps of setup slack at WC on 1,420 endpoints. Every failing path started at the input ``dir.state`` and ran through the issue pick into ``u_issue.ready_q`` and ``u_chain.chain_head_o``. That run led to the tracker's own flops and port flops (Architecture, section Issue).
-
-The detailed routes of ``fill_victim``, ``fill_stage``, ``lb_directory``, ``zam_recall_engine``, ``fill_stage_wide`` and ``zam_ingress`` in the runs above took 36, 37, 36, 28, 17 and 9 minutes and peaked at 13.3, 9.6, 12.8, 12.6, 5.6 and 4.4 GB. Those of the earlier runs of ``zam_tracker``, ``fill_wb_stage`` and ``zam_combiner`` took 56, 27 and 21 minutes and peaked at 14.3, 10.2 and 9.0 GB, and those of ``fill_table`` and ``zam_response`` 47 and 18 minutes at 9.4 and 6.9 GB. Two of the larger units at once need about 26 GB at the peaks of their routes, so a large unit is started when the other one's detailed route is done.
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - RTL
+   * - ``zam_recall_engine``
+     - 89,936
+     - 21.0
+     - 60.0
+     - 439.3
+     - 23.6
+     - RTL unchanged since
+   * - ``zam_combiner``
+     - 62,940
+     - 159.4
+     - 83.3
+     - 528.1
+     - 19.4
+     - RTL unchanged since
+   * - ``lb_directory``
+     - 88,116
+     - 193.0
+     - 89.8
+     - 533.2
+     - 42.3
+     - RTL unchanged since
+   * - ``lb_rmw``
+     - 70,122
+     - 144.4
+     - 50.3
+     - 541.6
+     - 17.1
+     - RTL changed since: a pass on a poisoned line raises no error report
+   * - ``fill_victim``
+     - 80,430
+     - 124.5
+     - 128.1
+     - 683.0
+     - 82.7
+     - RTL unchanged since
+   * - ``fill_table``
+     - 56,721
+     - 88.6
+     - 92.9
+     - 474.3
+     - 41.0
+     - RTL unchanged since
+   * - ``fill_wb_lanes``
+     - 56,409
+     - 58.2
+     - 99.9
+     - 542.0
+     - 43.4
+     - RTL unchanged since
+   * - ``fill_wb_stage``
+     - 71,576
+     - 353.4
+     - 54.8
+     - 618.0
+     - 21.5
+     - RTL unchanged since
+   * - ``fill_stage``
+     - 58,587
+     - 305.9
+     - 85.7
+     - 599.4
+     - 38.7
+     - RTL unchanged since
 
 Whole block, placed
 -------------------
