@@ -195,7 +195,7 @@ Unit                                    Cells   Worst (ps)   In to out    In to 
 
 The ``zam_fp_alu`` run gives the worst slack only. ``zam_int_alu`` has no register, so every path runs from an input to an output, and its unit run gives 106.8 ps. ``zam_lb_bank_array`` has no flop, only its 16 macros, so it has no path from register to register and none from input to output. In ``zam_barrier`` the worst path runs between registers, from the barrier number of the update stage into the has-target flops and the forwarding register. In every other unit with all four classes, the worst path runs from an input port to an output port. In ``zam_lb_rmw`` it runs from ``poison_i`` through the slot select of the line's poison into the error reports, which a pass on a poisoned line no longer raises.
 
-Layout costs setup slack that a unit run does not see. Of the units whose unit synthesis and layout under the current constraints are of the same RTL (Layout results), ``zam_ingress`` lost 69.4 ps of worst slack at WC, ``zam_fill_poison`` 73.8 ps, ``zam_int_alu`` 100.3 ps, ``zam_response`` 133.8 ps, ``zam_fill_stage`` with four 64-bit buffers 138.9 ps, ``zam_lb_bank_array`` 159.1 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_bank_sched`` 307.1 ps and ``zam_barrier`` 312.7 ps. Under the earlier constraints, whose maximum delays were the same, ``zam_fill_stage`` with 16-bit words lost 91.9 ps, ``zam_fill_wb_stage`` 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_lb_directory`` 265.2 ps, ``zam_fill_table`` 308.9 ps, ``zam_recall_engine`` 323.1 ps and ``zam_fill_victim`` 472.7 ps.
+Layout costs setup slack that a unit run does not see. Of the units whose unit synthesis and layout under the current constraints are of the same RTL (Layout results), ``zam_ingress`` lost 69.4 ps of worst slack at WC, ``zam_fill_poison`` 73.8 ps, ``zam_int_alu`` 100.3 ps, ``zam_response`` 133.8 ps, ``zam_fill_stage`` with four 64-bit buffers 138.9 ps, ``zam_lb_bank_array`` 159.1 ps, ``zam_lb_rmw`` 227.8 ps, ``zam_fp_alu`` 272.2 ps, ``zam_lb_bank_sched`` 307.1 ps and ``zam_barrier`` 312.7 ps. Under the earlier constraints, whose maximum delays were the same, ``zam_fill_stage`` with 16-bit words lost 91.9 ps, ``zam_fill_wb_stage`` 112.5 ps, ``zam_combiner`` 203.7 ps, ``zam_fill_wb_lanes`` 254.6 ps, ``zam_lb_directory`` 265.2 ps, ``zam_fill_table`` 308.9 ps, ``zam_recall_engine`` 323.1 ps and ``zam_fill_victim`` 472.7 ps.
 
 Port paths
 ----------
@@ -305,6 +305,7 @@ Each row is one run (``make pnr UNITS=<unit>``) of the shipped RTL of the unit w
 Unit                   Cells    Unrouted  Router DRC  Setup WC  Hold WC  Setup BC  Hold BC
 =====================  =======  ========  ==========  ========  =======  ========  =======
 ``zam_tracker``        101,128  0         0           49.6      24.3     502.0     16.8
+``lb_rmw``             71,407   0         0           95.6      48.6     483.6     17.7
 ``fill_mshr``          67,376   0         0           128.4     27.0     453.2     17.4
 ``zam_watch_table``    45,903   0         0           102.3     52.0     751.2     16.8
 ``zam_response``       45,384   0         0           440.7     54.3     654.9     23.3
@@ -325,7 +326,7 @@ Slacks are in picoseconds. The worst hold slack at WC of every unit is lower tha
 
 ``zam_int_alu`` has no register, so it keeps the plain clock reference. Its worst path runs from ``near_i`` to ``new_o``. It clears the addend only below the lane, which needs the byte offset and not the size, and adds with one plain 64-bit add, so the size decode stays off that path. ``fill_stage_wide`` is ``zam_fill_stage`` with four buffers of 64-bit words, which times the full-width data select that the 16-bit ``fill_stage`` run leaves out.
 
-From the start of the flow to the routed database, the runs took ``zam_tracker`` 75 minutes and 14.4 GB, ``fill_mshr`` 62 minutes and 9.5 GB, ``zam_watch_table`` 22 minutes and 6.9 GB, ``zam_response`` 22 minutes and 6.6 GB, ``fill_stage_wide`` 19 minutes and 5.8 GB, ``zam_lb_bank_sched`` 24 minutes and 5.4 GB, ``zam_barrier`` 25 minutes and 5.3 GB, ``lb_bank_array`` 20 minutes and 6.0 GB, ``zam_ingress`` 12 minutes and 6.2 GB, ``zam_fp_alu`` 9 minutes and 3.3 GB, ``zam_int_alu`` 6 minutes and 2.1 GB, ``zam_csr`` 7 minutes and 3.1 GB, ``fill_poison`` 6 minutes and 3.0 GB, ``zam_lb_wake`` 6 minutes and 4.1 GB at their peak. The larger units peak at 9 to 15 GB in detailed route, so two of them are not routed at once.
+From the start of the flow to the routed database, the runs took ``zam_tracker`` 75 minutes and 14.4 GB, ``lb_rmw`` 73 minutes and 10.7 GB, ``fill_mshr`` 62 minutes and 9.5 GB, ``zam_watch_table`` 22 minutes and 6.9 GB, ``zam_response`` 22 minutes and 6.6 GB, ``fill_stage_wide`` 19 minutes and 5.8 GB, ``zam_lb_bank_sched`` 24 minutes and 5.4 GB, ``zam_barrier`` 25 minutes and 5.3 GB, ``lb_bank_array`` 20 minutes and 6.0 GB, ``zam_ingress`` 12 minutes and 6.2 GB, ``zam_fp_alu`` 9 minutes and 3.3 GB, ``zam_int_alu`` 6 minutes and 2.1 GB, ``zam_csr`` 7 minutes and 3.1 GB, ``fill_poison`` 6 minutes and 3.0 GB, ``zam_lb_wake`` 6 minutes and 4.1 GB at their peak. The larger units peak at 9 to 15 GB in detailed route, so two of them are not routed at once.
 
 Units without a run
 -------------------
@@ -364,13 +365,6 @@ The units below have no run of their shipped RTL under the current constraints, 
      - 533.2
      - 42.3
      - RTL unchanged since
-   * - ``lb_rmw``
-     - 70,122
-     - 144.4
-     - 50.3
-     - 541.6
-     - 17.1
-     - RTL changed since: a pass on a poisoned line raises no error report
    * - ``fill_victim``
      - 80,430
      - 124.5

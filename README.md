@@ -50,7 +50,7 @@ The documents are in `doc`: the specification (Zagarolo-AMU interface), the desi
 
 ## Status
 
-Every unit of the block is in the RTL and runs at the top level. The block is not released. A barrier clear now drops every release not yet offered on the event channel, because the event port is one register and every other event waits in its source. The barrier engine judges every arrival three cycles after its acceptance, whatever the response channel does, and an operation answered POISON no longer counts an error. The layout constraints give every unit port a minimum delay taken from the fastest flop of the library, so hold across unit boundaries is checked on both sides, and every unit needs a new layout under them. Of the 23 layout units, 14 pass with the current constraints and 9 have runs only under the earlier ones (Known issues). The flat synthesis, the gate-level checks and the placed run have not been run on the shipped RTL, and their figures below are of an earlier RTL.
+Every unit of the block is in the RTL and runs at the top level. The block is not released. A barrier clear now drops every release not yet offered on the event channel, because the event port is one register and every other event waits in its source. The barrier engine judges every arrival three cycles after its acceptance, whatever the response channel does, and an operation answered POISON no longer counts an error. The layout constraints give every unit port a minimum delay taken from the fastest flop of the library, so hold across unit boundaries is checked on both sides, and every unit needs a new layout under them. Of the 23 layout units, 15 pass with the current constraints and 8 have runs only under the earlier ones (Known issues). The flat synthesis, the gate-level checks and the placed run have not been run on the shipped RTL, and their figures below are of an earlier RTL.
 
 | Unit | RTL | Own test |
 |---|---|---|
@@ -110,7 +110,7 @@ Each throughput and latency figure below was printed by the named test in `make 
 | formal proofs | every property proved | 22 of 22 runs proved unbounded (k-induction): barrier release, recall answer, watch wake, tracker order at reduced traffic and the 18 fill engine runs; the fill runs fail on three planted faults in copies of the RTL | `make formal`, `make formal-planted` |
 | mutants | every row killed | 35 of 35 killed by the test of their row, none waived | `make mutants` |
 | CI run time on two cores | about 30 minutes | 13 min 58 s for `.ci/run` from a clean clone with an empty HOME under `taskset -c 0,1`, on an earlier tree with two fewer mutant rows and seven fewer top-level tests; the shipped tree took 5 min 51 s on eight cores (Verification, section CI run time) | `.ci/run` |
-| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 14 of the 23 listed units pass on the shipped RTL with the current constraints, the worst at 6.5 ps of setup slack at WC (`int_alu`) and 16.8 ps of hold slack at BC; the other 9 have not been run under them | `make pnr` |
+| layout, unit by unit | every unit routed, no router DRC, no negative setup or hold slack at WC and BC | not met: 15 of the 23 listed units pass on the shipped RTL with the current constraints, the worst at 6.5 ps of setup slack at WC (`int_alu`) and 16.8 ps of hold slack at BC; the other 8 have not been run under them | `make pnr` |
 | gate-level netlist | one top-level test passes against the reference model; every control output known after reset from X | on the flat netlist of an earlier RTL, before the register moves, `directed_int` (240 ops, 578 cycles) passes, checked against the reference model, and all 14 control outputs are known after both resets | `make gatesim`, `make gate-x` |
 
 The protocol models pass in `make model` (672,029 and 3,849,918 states). `make synth` gives figures before placement (ideal clock, no wires), described in Synthesis, section Whole block.
@@ -120,7 +120,7 @@ The protocol models pass in `make model` (672,029 and 3,849,918 states). `make s
 ## Known issues
 
 - The placed run of the whole block, of the netlist of an earlier RTL (386,007 cells), fails setup at WC by 1,798.4 ps on 22,605 endpoints, with buffer trees on every net over 24 loads. Its setup repair takes the endpoints one at a time, and neither of its two runs reached its end. The second was stopped after 18 minutes at -326.8 ps, so no figure after repair exists. Paths inside units that pass their own layouts fail there too. Of its worst groups, the recall engine into the tracker, the line-port inputs into fill staging and the MSHR file, and the lookup into the directory now start or end at registers, and the shipped RTL has not been placed. The barrier's and the RMW pipeline's own paths and the tracker into its chain and issue units are unchanged (Synthesis, section Whole block, placed).
-- Layout is not complete, so `make pnr` on the whole list fails. `recall`, `combiner`, `lb_directory`, `lb_rmw`, `fill_victim`, `fill_table`, `fill_wb_lanes`, `fill_wb_stage` and `fill_stage` have not been laid out under the current constraints. Their last runs passed under the earlier constraints, which did not check hold on paths that cross a unit boundary, and the RTL of `lb_rmw` has changed since. Its unit synthesis now gives 323.4 ps at WC, from `poison_i` into the error reports, against 431.1 ps before, and its last layout lost 286.7 ps against its unit synthesis (Synthesis, sections Unit synthesis and Units without a run).
+- Layout is not complete, so `make pnr` on the whole list fails. `recall`, `combiner`, `lb_directory`, `fill_victim`, `fill_table`, `fill_wb_lanes`, `fill_wb_stage` and `fill_stage` have not been laid out under the current constraints. Their RTL is unchanged since their last runs, which passed under the earlier constraints but did not check hold on paths that cross a unit boundary (Synthesis, section Units without a run).
 - The minimum port delays assume that the clock tree of the whole block keeps the skew between two units within the 10 ps hold uncertainty. The block is never clocked or routed whole, so no run checks that.
 - The flat synthesis (`make synth`, `make synth-hier`) and the gate-level checks (`make gatesim`, `make gate-x`) have not been run on the shipped RTL. Their figures are of an earlier RTL, before the register moves and the barrier, event port and error report changes.
 - The fill engine bench's miss stream with 90 % of the bank ports misses the bench's own 0.78 floor on 6 of 30 soak seeds of `make soak-fill` (seeds 41 to 64 and 70 to 75), five at 0.7789 to 0.7793 fills per cycle against a ceiling of 0.7805, and seed 51 at 0.7740, which the fill engine RTL before the boundary registers gives on the same bench too and whose loss is not traced. The MSHR file picks the next waiting line round-robin over the sets, one line a set per turn, so a set that receives a line every 16 cycles builds a backlog, fills up and holds the append stage while MSHRs stand idle. Moving the set pointer on only when the winning set has no other waiting line removes the loss on those seeds, but it lowers the top-level miss stream from 0.774 to 0.765, so no change is in the shipped RTL. The CI seeds pass, and the top-level miss stream meets its 0.75 target at 0.774 (Verification, sections Third soak and Fourth soak).
