@@ -144,14 +144,14 @@ A surviving row gets a new test, or is shown equivalent with eqy or mcy. At most
 Results
 -------
 
-In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 34 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
+In a run of ``.ci/run`` on a clean clone of the shipped tree, the unchanged tree passed all 13 test scripts and all 35 rows were killed by the test that their row names, none waived. Each row's first failure line is in the runner's report. The fill engine rows stop at the first failure of seed 1, from cycle 17 (M19) to cycle 72,334 (M24).
 
 Rows leave the table only when their line is gone, and ``dv/mutants/removed.tsv`` lists M01, M02, M05, M07, M09, M13, M23 and M37 with their reasons. The top-level rows name the one test that catches them: M25 runs ``backpressure``, M26 ``directed_int``, M29 ``poison_errlog``, M30 ``perf_counters``, M41 ``recall_mid_combine`` and M44 ``barrier_arrivals_held_long``.
 
 CI run time
 ===========
 
-``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away. That run was of an earlier tree with 79 top-level tests, 32 mutant rows and no reset copies, and it has not been repeated on the shipped tree, which has 86 top-level tests and 34 rows. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 5 minutes 51 seconds of wall time, with nothing else running.
+``.ci/run`` must finish within 120 minutes on a machine that may have two cores, and we aim at 30 minutes there. We measured it on a fresh clone with an empty home folder and every core but two taken away. That run was of an earlier tree with 79 top-level tests, 32 mutant rows and no reset copies, and it has not been repeated on the shipped tree, which has 91 top-level tests and 35 rows. The shipped tree passed ``.ci/run`` from a fresh clone with an empty home folder on all eight cores in 7 minutes 3 seconds of wall time, with nothing else running.
 
 .. code-block:: none
 
