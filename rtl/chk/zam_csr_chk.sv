@@ -56,21 +56,11 @@ module zam_csr_chk
   // HOST PROTOCOL
   // The select falls with rst_ni at the top, one cycle before this block's
   // reset, so a setup phase can lose its access phase here. The host side is
-  // checked on the ports, and only what holds on the gated select is kept.
+  // checked on the ports, stable payload included, and only what holds on
+  // the gated select is kept.
   a_access_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $past(
       psel_i && !penable_i
-  ));
-
-  a_access_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i |-> $stable(
-      paddr_i
-  ) && $stable(
-      pwrite_i
-  ) && $stable(
-      pwdata_i
-  ) && $stable(
-      pstrb_i
   ));
 
   // SLAVE
